@@ -1,0 +1,137 @@
+Ayacucho-ABF design notes
+=========================
+
+The block is one clock domain. Samples flow through ingest, pre-steering and the
+combiner in a fixed pipeline of 18 stages with no stall. The adaptive path taps the
+unsteered pre-steering window, accumulates the covariance, solves for new weights
+and hands them to the weight bank, which swaps them in at an exact sample.
+
+.. code-block:: text
+
+    16 lanes --> ayb_ingest --> ayb_presteer --+--> ayb_combiner --> beam 0, beam 1
+                 cal, align     per-beam TTD   |        ^ weights, shift (tagged)
+                                               |        |
+                                               +--> ayb_cov --> ayb_solver --> ayb_wbank
+                                                    33 MAC/clk   float, Cholesky   2 banks/beam
+                 APB4 <--> ayb_regs (settings, status, interrupt, host ports)
+
+Every unit is instantiated once in ``ayb_top``. Per element and per beam
+replication is inside the units.
+
+Pipeline
+--------
+
+A beat on the lane ports in cycle c sits in stage register ``_sK`` in cycle c + K.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - stage
+     - unit
+     - work
+   * - s1
+     - ingest
+     - input register, beat valid, lane mismatch
+   * - s2 to s4
+     - ingest
+     - calibration products, complex combine, rounding and saturation
+   * - s2
+     - weight bank
+     - sample index compare, bank tag and beam valid per beam and lane
+   * - s5
+     - ingest
+     - alignment delay read
+   * - s6
+     - pre-steering
+     - 4-tap window per beam and lane at the tagged TTD, unsteered window
+   * - s7, s8
+     - combiner
+     - weight and shift select by tag, 16x16 products
+   * - s9
+     - combiner
+     - complex combine (conj(w) x)
+   * - s10 to s15
+     - combiner
+     - adder tree, one level per stage, 40 bits
+   * - s16, s17
+     - combiner
+     - shift, convergent rounding, saturation
+   * - s18
+     - combiner
+     - output register
+
+Units and their ports
+---------------------
+
+All internal buses are flat vectors. Index formulas give the least significant bit
+of a field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - bus
+     - packing
+   * - ``elem_data``, ``ing_data_s5``
+     - element e at 64 e as {Q1, I1, Q0, I0}
+   * - ``reg_cal``, ``reg_align``
+     - element e at 32 e ({Q, I}) and at 6 e
+   * - ``wb_ttd``
+     - beam b, bank k, element e at 4 (16 (2 b + k) + e)
+   * - ``wb_weights``
+     - beam b, bank k, index i at 32 (64 (2 b + k) + i), {Q, I}
+   * - ``wb_scale``
+     - beam b, bank k at 12 (2 b + k) as {SH, E}
+   * - ``wb_tag_s5``, ``pst_tag_s6``
+     - beam b, lane l at bit 2 b + l: the bank of that sample
+   * - ``wb_bvalid_s5``, ``pst_bvalid_s6``
+     - bit b: beat valid and beam b enabled
+   * - ``pst_win_s6``
+     - beam b, lane l, index i at 32 (64 (2 b + l) + i), {Q, I}
+   * - ``pst_cov_win_s6``
+     - index i at 32 i, lane 0, TTD 0
+   * - ``cov_rd_data``
+     - MAC s at 96 s as {im, re}, 48 bits each; row t holds R[t][t + s mod 64]
+
+Timing of the internal signals:
+
+* ``ing_beat_valid_s1`` and ``ing_mismatch_s1`` are high in cycle c + 1 for a valid
+  or a partial beat on the ports in cycle c. ``ing_sat_evt`` pulses per element.
+* ``wb_count`` is the sample counter. In cycle c + 1 it is the index of lane 0 of
+  the beat in s1.
+* ``wb_tag_s5`` and ``wb_bvalid_s5`` are aligned with ``ing_valid_s5``.
+  ``wb_ttd``, ``wb_weights`` and ``wb_scale`` are the bank flops themselves. The
+  readers select with the tag. The weight bank guarantees that a bank does not
+  change while a tag that selects it is in stages 2 to 8.
+* ``cov_win_start`` and ``cov_win_end_s2`` pulse in cycle c + 2 for the window's
+  start and end beats. ``cov_win_end_index`` is updated with the end pulse.
+* ``cov_win_ready`` rises when the window's sums are final and falls after
+  ``sol_cov_release``. While it is high the solver reads rows with
+  ``sol_cov_rd_en`` and ``sol_cov_rd_row``, and each read returns one
+  ``cov_rd_valid`` pulse with ``cov_rd_data`` a fixed number of cycles later.
+* ``sol_wb_we`` writes weight ``sol_wb_addr`` of beam ``sol_wb_beam``'s shadow, or
+  with ``sol_wb_meta`` the scale ({SH, E} in ``sol_wb_wdata[11:0]``) and the TTD
+  (``sol_wb_ttd``). The solver never writes while ``wb_sol_hold`` of that beam is
+  high. ``sol_wb_done[b]`` pulses once the result of beam b is complete. The weight
+  bank drops writes and done pulses for a beam that is not adaptive.
+* ``reg_run`` is the RUN bit. ``reg_single`` and ``reg_abort`` are one-cycle pulses.
+  ``reg_abort`` also pulses when RUN is cleared.
+* All ``*_evt`` signals are one-cycle pulses that set INT_STATUS bits.
+
+Host ports
+~~~~~~~~~~
+
+The register file decodes APB and checks PPROT. Addresses that belong to the weight
+bank (COUNTER_LO and COUNTER_HI, beam offsets 0x008 to 0x028 and 0x100 to 0x2FC)
+and to the solver (beam offsets 0x030 to 0x05C and 0x300 to 0x7FC) are passed on a
+host port:
+
+* ``reg_X_sel`` is high in every access cycle of an access to that unit (PSEL and
+  PENABLE high) until the unit answers.
+* The unit drives ``X_reg_ready`` high in the completing cycle, which may be the
+  first (a combinational answer) or later (wait states). ``X_reg_err`` and
+  ``X_reg_rdata`` are valid in that cycle.
+* A write takes effect in the cycle in which ``reg_X_sel`` and ``X_reg_ready`` are
+  both high, and only if ``X_reg_err`` is low. The unit applies PSTRB and its own
+  refusal rules.

@@ -1,0 +1,774 @@
+Ayacucho-ABF interface specification
+====================================
+
+Ayacucho-ABF is a two-beam space-time LCMV receive beamformer for a tile of 16
+elements. It runs on one clock and takes two complex samples from every element in
+each clock cycle. Both beams are formed by a fixed streaming pipeline whose weights
+come from a double-buffered weight bank. The bank is loaded either by the host over
+APB or by the adaptive engine, which estimates the covariance of the element data,
+solves the constraint problem and swaps the new weights in at an exact sample index.
+
+This document defines what is seen at the ports and registers. Sizes, widths and
+register offsets are named as in the include files ``ayb_params.vh`` and
+``ayb_regmap.vh``, which hold the values. The arithmetic of the solver is in the
+document *Weight solver arithmetic*.
+
+Clock and reset
+---------------
+
+The block has one clock domain and one reset.
+
+* ``clk`` runs at 360 MHz. APB, lanes and beam outputs are all synchronous to it.
+* ``rst_n`` is active low. Assertion is asynchronous and puts every register of the
+  block in its reset state at once. Release is synchronized by two flops: when
+  ``rst_n`` is high at two consecutive rising edges E1 and E2, the block is out of
+  reset from the cycle that begins at E2.
+* While the block is in reset, including the cycle between E1 and E2, ``pready`` is
+  low, lane beats are ignored (they are neither counted nor delivered), both
+  ``tvalid`` outputs are low and ``irq`` is low. An APB access that is in progress
+  when reset is asserted is abandoned.
+* In the first cycle out of reset, a lane beat is accepted and an APB access
+  completes normally.
+
+There is no other reset. The adaptive engine has a soft abort (ENGINE_CTRL.ABORT),
+described below, which leaves the streaming path and all registers alone.
+
+After reset every register holds its reset value, both banks of both beams hold
+zero weights, zero exponent, zero shift and zero TTD, the alignment and
+pre-steering delay lines hold zeros, the covariance engine is idle and both beams
+are disabled.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 360 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``elem_valid``
+     - in
+     - 16
+     - bit e is the valid of element lane e
+   * - ``elem_data``
+     - in
+     - 1024
+     - element e in bits ``[64e+63:64e]`` as {Q1, I1, Q0, I0}, 16 bits each,
+       two's complement; sample 0 is the earlier one
+   * - ``beam0_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid of beam 0 (no ready)
+   * - ``beam0_tdata``
+     - out
+     - 64
+     - {Q1, I1, Q0, I0}, 16 bits each, sample 0 the earlier one
+   * - ``beam0_tuser``
+     - out
+     - 4
+     - {bank1, sat1, bank0, sat0}: per sample the saturation flag and the bank
+       that formed it
+   * - ``beam1_tvalid``, ``beam1_tdata``, ``beam1_tuser``
+     - out
+     - 1, 64, 4
+     - beam 1, as beam 0
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - byte address; bits 1:0 are ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - protection type
+   * - ``prdata``
+     - out
+     - 32
+     - read data, valid in the completing cycle of a read
+   * - ``pready``
+     - out
+     - 1
+     - transfer complete
+   * - ``pslverr``
+     - out
+     - 1
+     - transfer refused, valid in the completing cycle
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+
+When ``tvalid`` is low, ``tdata`` and ``tuser`` of that beam are zero.
+
+Sample stream
+-------------
+
+Beats and positions
+~~~~~~~~~~~~~~~~~~~
+
+A beat is the set of 16 lanes in one cycle. It is valid when all 16 bits of
+``elem_valid`` are high. When some but not all are high, the beat is dropped as a
+gap and INT_STATUS.LANE_MISMATCH is set. A beat with no valid bit is a plain gap.
+Gaps carry through the pipeline as cycles with ``tvalid`` low.
+
+Every valid beat carries two samples per element. We number the samples of the
+valid stream since reset by their position p (0, 1, 2, ...), lane 0 holding the
+even position. All delay lines, snapshots and windows count positions, not cycles.
+
+The sample counter is a separate 48-bit index used for swap scheduling and
+reporting. It holds the index of the next valid sample. A valid beat takes indices
+C and C + 1 for lanes 0 and 1 and advances the counter by two. The counter resets
+to zero, wraps modulo 2^48 and can be preset by the host (COUNTER_LO, even values
+only). The position p is not affected by a preset.
+
+Timing of settings
+~~~~~~~~~~~~~~~~~~
+
+A setting written by an APB access that completes in cycle c (PSEL, PENABLE and
+PREADY high in c) applies to every beat that is on the lane ports in cycle c or
+later. This holds for calibration, alignment, beam enable, counter preset and
+manual arm. Both samples of a beat always see the same settings.
+
+Latency
+~~~~~~~
+
+If a valid beat is on the lane ports in cycle c, the output beat carrying the same
+two positions is on the beam ports in cycle c + 18 (``AYB_LATENCY``) for both beams.
+The latency is the same for every configuration, delay, gap pattern and swap. The
+programmed delays are part of the response and not of the latency.
+
+Element ingest
+~~~~~~~~~~~~~~
+
+Each element e has a calibration coefficient c_e = (cI, cQ) in Q2.14 (register
+CAL, reset value 1.0) and an alignment delay A_e of 0 to 63 samples (register
+ALIGN). For an input sample (I, Q) the calibrated sample is
+
+* re = I cI - Q cQ and im = I cQ + Q cI, exact 33-bit sums,
+* a = (sat16(rne(re, 14)), sat16(rne(im, 14))),
+
+where rne(v, s) divides v by 2^s and rounds to the nearest integer with ties to the
+even integer, and sat16 limits to -32768..32767. When either part of either sample
+of a valid beat saturates, bit e of ELEM_SAT and INT_STATUS.ELEM_SAT are set.
+
+The aligned stream is x_e[p] = a_e[p - A_e], with a_e[q] = 0 for q < 0. An odd
+delay pairs samples of two different input beats. When A_e changes, the output
+jumps to the new tap at once. The line keeps its contents.
+
+Pre-steering
+~~~~~~~~~~~~
+
+For beam b, the sample at position p is formed from the 64-entry space-time vector
+
+  v_b[p][4e + k] = x_e[p - T_be - k],  e = 0..15, k = 0..3,
+
+where T_be (0 to 15) is the TTD of element e in the bank that forms position p of
+beam b. The space-time index i = 4e + k is used in the same order for weights,
+constraints, quiescent weights and the covariance.
+
+Combiner and output
+~~~~~~~~~~~~~~~~~~~
+
+Weights are 16-bit two's complement I and Q stored as {Q, I}. For the bank that
+forms position p of beam b, with weights w_i, exponent E (two's complement, -32 to
+31) and output shift SH (0 to 63):
+
+* acc_re = sum over i of (w_re x_re + w_im x_im) and
+  acc_im = sum over i of (w_re x_im - w_im x_re), exact (conj(w) times x),
+* S = SH - E limited to 0..47 (a negative difference acts as 0, a larger one as 47),
+* y = (sat16(rne(acc_re, S)), sat16(rne(acc_im, S))).
+
+The real weight value is w_i 2^(E - 15), so a beam whose output shift is 15 has
+unit gain. When either part of an output sample saturates, its ``tuser`` sat flag
+is high and the beam's INT_STATUS.BEAMb_OVERFLOW is set. The ``tuser`` bank bit is
+the index (0 or 1) of the bank that formed the sample.
+
+A disabled beam (BEAM_CTRL.ENABLE low) drives ``tvalid`` low for every beat whose
+enable was low when it was on the lane ports. Its delay lines and banks go on
+working, so enabling it later gives correct output from the first valid beat.
+
+Weight banks and swaps
+----------------------
+
+Banks
+~~~~~
+
+Each beam has bank 0 and bank 1. A bank holds 64 weights, the exponent E, the
+output shift SH and 16 TTD values. One bank is live and the other is the shadow.
+After reset bank 0 is live. A swap exchanges the roles for that beam alone and
+leaves the contents as they are. The new shadow therefore holds the previous live
+set until it is written.
+
+The bank of every sample is decided once, when the beat is in the first stage
+(the cycle after it was on the ports), and travels with the sample through TTD
+select, weight select and the output shift. No output sample mixes two banks.
+
+Manual swaps
+~~~~~~~~~~~~
+
+A manual beam (BEAM_CTRL.ADAPTIVE low) swaps when the host arms an index X. The
+host writes ARM_HI (holding register) and then ARM_LO, which arms {ARM_HI, ARM_LO}.
+The swap takes effect at the first valid sample, counted from the beat on the ports
+in the arming cycle, whose index s satisfies (s - X) mod 2^48 < 2^47. If that
+sample's index is not X (the index was already behind the counter, or a counter
+preset skipped it), BEAMb_LATE is set along with BEAMb_SWAP. X may be odd: lane 0
+of that beat still uses the old bank and lane 1 the new one. Re-arming a pending
+swap replaces its index. An arm while the beam is adaptive is refused with
+PSLVERR.
+
+Automatic swaps
+~~~~~~~~~~~~~~~
+
+An adaptive beam swaps when the adaptive engine has written a complete result
+(solved weights or the quiescent fallback) into its shadow. The scheduled point is
+SWAP_OFFSET positions (0 to 28,800) after the position of the window's last
+snapshot (lane 0 of the window-end beat). It is counted in valid samples from the
+window end, so a counter preset does not move it. If the result is complete when
+that sample reaches the first stage, the swap takes effect exactly there (lane 1
+if the offset is odd). Otherwise it takes effect at lane 0 of the first valid beat
+that reaches the first stage after the result is complete, and BEAMb_LATE is set.
+
+Ownership of the shadow
+~~~~~~~~~~~~~~~~~~~~~~~
+
+* A manual beam's shadow belongs to the host. The adaptive engine never writes it.
+* An adaptive beam's shadow belongs to the engine. A host write to SHADOW_SCALE,
+  SHADOW_TTD or SHADOW_W of an adaptive beam is refused with PSLVERR and has no
+  effect. Reads are always allowed.
+* Setting ADAPTIVE hands the shadow to the engine at once and cancels a pending
+  manual arm (BEAMb_ARM_CANCEL). A beam takes part in a solve only if it is
+  adaptive when its window ends, so a beam made adaptive during a solve is first
+  written by the next one.
+* Clearing ADAPTIVE hands the shadow to the host at once. Any result of a solve in
+  flight for that beam and any pending automatic swap are discarded
+  (BEAMb_DISCARD). Engine writes to that beam stop from that cycle, so the shadow
+  may be partly written.
+* A bank stays referenced until the last sample tagged with it has passed stage 8
+  (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
+  then. For the host this shows as wait states. If the swap sample's beat is on
+  the ports in cycle c, a shadow write that completes in cycle c + 1 or earlier
+  lands in the bank that goes live, and a later one lands in the new shadow no
+  earlier than cycle c + 9.
+* The live bank can never be written. LIVE_W, LIVE_SCALE and LIVE_TTD read it.
+
+Adaptive engine
+---------------
+
+Windows and snapshots
+~~~~~~~~~~~~~~~~~~~~~
+
+A snapshot is the unsteered space-time vector z[4e + k] = x_e[p - k] at lane 0
+(even position p) of a valid beat. A window is 256 snapshots taken every 64 valid
+beats (``AYB_SNAP_PERIOD``). The first snapshot of a window is the start beat
+itself.
+
+* Setting ENGINE_CTRL.RUN starts a window at the first valid beat on the ports in
+  the cycle of the write or later. Further windows start every WINDOW_INTERVAL
+  snapshot periods (270 to 1023, reset value 563), counted from the previous start
+  beat in valid beats.
+* Writing ENGINE_CTRL.SINGLE while RUN is low starts one window in the same way.
+  It is ignored while RUN is high or a window or solve is in flight.
+* A window cannot start before the read-out of the previous one has finished. If
+  that would happen, the start moves to the first valid beat after the read-out
+  and INT_STATUS.WINDOW_LATE is set. With the documented interval range and a
+  gap-free stream this does not occur.
+* The window-end beat is the one carrying the 256th snapshot. The counter index of
+  its lane 0 is recorded in WIN_END and WINDOW_END is set.
+
+The covariance of a window is R = sum over its snapshots of z z^H. Its 2,080
+unique entries R[i][j], j = i + s mod 64 for s = 0..31 and every i, and
+s = 32 for i < 32, are exact 48-bit sums. The estimator hands the finished window to
+the solver and then starts afresh. The next window's first snapshots overwrite the
+previous sums, so no state of a window reaches the next.
+
+Beam configuration
+~~~~~~~~~~~~~~~~~~
+
+Each beam has a configuration in two copies, pending (written by the host) and
+committed (used by the engine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - format
+   * - C, 64 x K
+     - constraint matrix, entry (i, j) at CFG_C + 0x100 j + 4 i, {Q, I} 16-bit Q1.15
+   * - f, K entries
+     - responses, CFG_F + 4 j, {Q, I} 16-bit Q2.14
+   * - K
+     - number of constraints, 1 to 4
+   * - TTD
+     - 16 values of 4 bits, all equal for a commit to be accepted
+   * - SH
+     - output shift of solved and quiescent weights, 0 to 63
+   * - quiescent set
+     - 64 weights {Q, I} and exponent Eq, in the weight bank format
+
+A write of 1 to CFG_COMMIT.COMMIT requests a commit. It is refused with PSLVERR if
+the pending TTD values are not all equal or a commit of that beam is already
+waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
+commit takes effect, any write to that beam's pending configuration is refused with
+PSLVERR, so the committed set is exactly the one that stood at the request.
+
+A commit takes effect at once if the engine is idle (RUN low and no single window
+or solve in flight). Otherwise it takes effect at the next configuration point,
+which is the start of the constraint load for the next solve. That load starts
+when a window starts and the previous solve, including its bank writes, has ended,
+or when the previous solve ends if the window started earlier. A solve therefore
+uses one committed configuration throughout. When the commit has taken effect,
+COMMIT_BUSY clears, INT_STATUS.BEAMb_COMMIT is set, and the pending copy equals
+the committed one, so a later partial update changes only the fields it writes.
+
+Columns j >= K of C and entries j >= K of f never reach a result.
+
+Solve and result
+~~~~~~~~~~~~~~~~
+
+For each window the engine converts R to floating point, adds the loading
+rho (trace(R) / 64) to the diagonal, with rho = LOADING / 2^24, factors
+R = L L^H once, and for each participating beam solves
+
+  w = R^-1 C (C^H R^-1 C)^-1 f
+
+through Y = L^-1 C, G = Y^H Y, g = G^-1 f, u = Y g and L^H w = u. The weights are
+normalized to 16 bits with a block exponent E and written with the committed TTD
+and SH into the beam's shadow. The arithmetic, including the floating-point format
+(sign, 7-bit exponent with bias 63, 24-bit fraction, round to nearest even, flush
+to zero) and the order of every operation, is fixed in *Weight solver arithmetic*.
+The transaction-level model reproduces it bit for bit.
+
+Every solved weight vector meets its constraints within the tolerance
+|c_j^H w - f_j| <= 2^(E - 8) for every j < K, with w the real weight values of
+the 16-bit result.
+
+SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
+the ports to the cycle in which the last shadow write of that solve completed. The
+schedule does not depend on the data, so the value is a constant of the design.
+
+Faults and fallback
+~~~~~~~~~~~~~~~~~~~
+
+* A pivot of the shared factorization that is not positive, or any non-finite
+  value in it, is a shared fault. Every participating beam gets its committed
+  quiescent set (weights, Eq, SH, TTD) written to its shadow in place of a
+  solution, and the swap goes ahead as scheduled. SOLVE_STATUS gives the failing
+  pivot index, INT_STATUS.SOLVE_FAULT is set.
+* A fault in beam b's own constraint solve, back substitution or normalization
+  (a Gram pivot that is not positive, a non-finite value, or an exponent outside
+  -32..31 or SH - E outside 0..47) falls back for beam b alone and sets
+  BEAMb_FAULT with its cause.
+* A dead element with zero loading gives an exactly zero pivot and so falls back
+  deterministically.
+
+Abort
+~~~~~
+
+Writing ENGINE_CTRL.ABORT, or clearing RUN, stops the current window and any solve
+within 8 cycles and discards their results and any pending automatic swaps. The
+live banks are not touched. A shadow that the engine had partly written stays
+partly written and is rewritten by the next solve. ABORT_DONE is set when the
+engine is idle. A commit that was waiting then takes effect.
+
+APB access
+----------
+
+* Register accesses complete with no wait state: PREADY is high in the first
+  access cycle.
+* CFG_C and CFG_QW sit in one-port RAM. Their accesses take at least one wait state,
+  and more while the engine uses the RAM (at most 400 cycles, during a constraint
+  load or a commit copy).
+* Shadow writes are held while the bank is still referenced (at most 9 wait states
+  after a swap).
+* Writes need PPROT[0] high (privileged). An unprivileged write is refused with
+  PSLVERR. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
+* PSTRB: registers and flop-backed windows update only the bytes whose strobe is
+  set. Command registers (COUNTER_LO, ARM_LO, CFG_COMMIT, ENGINE_CTRL) and the RAM
+  windows (CFG_C, CFG_QW) take a write only with PSTRB = 1111 and refuse any
+  other non-zero pattern with PSLVERR. A write with PSTRB = 0000 changes nothing
+  and is not an error.
+* PSLVERR is returned, and the access has no effect, for an unmapped address, a
+  write to a read-only register, a refused ownership, a refused commit or arm, a
+  pending-configuration write while COMMIT_BUSY, and every out-of-range value
+  listed with the registers. A refused read returns zero.
+
+Registers
+---------
+
+All registers are 32 bits. Unused bits read as zero and ignore writes. Offsets are
+bytes. RW registers read back what was written.
+
+Global block
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 10 58
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x41594246
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - major [31:16], minor [15:0]
+   * - 0x008
+     - ENGINE_CTRL
+     - RW
+     - 0
+     - RUN [0]; SINGLE [1] and ABORT [2] act on writing 1 and read as 0
+   * - 0x00C
+     - ENGINE_STATUS
+     - RO
+     - 0
+     - WINDOW [0], READOUT [1], SOLVE [2], WRITE [3] (engine writing shadows)
+   * - 0x010
+     - INT_STATUS
+     - W1C
+     - 0
+     - sticky event bits, listed below
+   * - 0x014
+     - INT_ENABLE
+     - RW
+     - 0
+     - one enable per INT_STATUS bit
+   * - 0x018
+     - COUNTER_LO
+     - RW
+     - 0
+     - read: counter [31:0], and latches [47:32] for COUNTER_HI. Write: loads
+       {COUNTER_HI holding register, value}; an odd value is refused
+   * - 0x01C
+     - COUNTER_HI
+     - RW
+     - 0
+     - read: latched counter [47:32] in [15:0]. Write: holding register [15:0]
+   * - 0x020
+     - ELEM_SAT
+     - W1C
+     - 0
+     - sticky ingest saturation per element [15:0]
+   * - 0x024
+     - WIN_INTERVAL
+     - RW
+     - 563
+     - snapshot periods between window starts [9:0]; a value below 270 is refused
+   * - 0x028
+     - SWAP_OFFSET
+     - RW
+     - 28800
+     - samples from window end to automatic swap [14:0]; a value over 28,800 is
+       refused
+   * - 0x02C
+     - LOADING
+     - RW
+     - 0
+     - loading ratio rho, UQ8.24
+   * - 0x030
+     - WIN_END_LO
+     - RO
+     - 0
+     - index of the last window end [31:0], latches [47:32]
+   * - 0x034
+     - WIN_END_HI
+     - RO
+     - 0
+     - latched [47:32] in [15:0]
+   * - 0x038
+     - SOLVE_STATUS
+     - RO
+     - 0
+     - SHARED_FAULT [0], BEAM0_FAULT [1], BEAM1_FAULT [2], NONFINITE [3],
+       failing pivot [13:8], beam 0 cause [19:16], beam 1 cause [23:20]; updated
+       at the end of each solve
+   * - 0x03C
+     - SOLVE_CYCLES
+     - RO
+     - 0
+     - clocks from window end to the last shadow write of the last solve
+
+Beam fault causes: 0 none, 1 shared fault, 2 Gram pivot, 3 non-finite value,
+4 exponent or shift out of range.
+
+Element block
+~~~~~~~~~~~~~
+
+Element e (0 to 15) at 0x100 + 8 e.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 6 14 60
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - +0x0
+     - CAL
+     - RW
+     - 0x00004000
+     - I [15:0], Q [31:16], Q2.14
+   * - +0x4
+     - ALIGN
+     - RW
+     - 0
+     - alignment delay [5:0]
+
+Beam block
+~~~~~~~~~~
+
+Beam b (0 or 1) at 0x1000 (b + 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 6 8 60
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - +0x000
+     - BEAM_CTRL
+     - RW
+     - 0
+     - ENABLE [0], ADAPTIVE [1]. Setting ADAPTIVE is refused while the committed
+       TTD values are unequal
+   * - +0x004
+     - BEAM_STATUS
+     - RO
+     - 0x10
+     - LIVE [0] live bank, ARMED [1], AUTO [2] automatic swap pending,
+       COMMIT_BUSY [3], HOST_OWNS [4], SHADOW_BUSY [5] shadow still referenced
+   * - +0x008
+     - ARM_LO
+     - RW
+     - 0
+     - write arms {ARM_HI, value}; read gives the armed index [31:0]
+   * - +0x00C
+     - ARM_HI
+     - RW
+     - 0
+     - holding register [15:0]
+   * - +0x010
+     - SHADOW_SCALE
+     - RW
+     - 0
+     - shadow exponent E [5:0], shadow output shift SH [13:8]; host owns
+   * - +0x014
+     - SHADOW_TTD_LO
+     - RW
+     - 0
+     - shadow TTD of element e (0 to 7) in [4e+3:4e]; host owns
+   * - +0x018
+     - SHADOW_TTD_HI
+     - RW
+     - 0
+     - elements 8 to 15; host owns
+   * - +0x020
+     - LIVE_SCALE
+     - RO
+     - 0
+     - live E [5:0] and SH [13:8]
+   * - +0x024
+     - LIVE_TTD_LO
+     - RO
+     - 0
+     - live TTD, elements 0 to 7
+   * - +0x028
+     - LIVE_TTD_HI
+     - RO
+     - 0
+     - live TTD, elements 8 to 15
+   * - +0x030
+     - CFG_COMMIT
+     - RW
+     - 0
+     - COMMIT [0] acts on writing 1, reads as 0
+   * - +0x034
+     - CFG_K
+     - RW
+     - 1
+     - pending K [2:0]; a value outside 1 to 4 is refused
+   * - +0x038
+     - CFG_SCALE
+     - RW
+     - 0
+     - pending quiescent exponent Eq [5:0], pending output shift SH [13:8]
+   * - +0x03C
+     - CFG_TTD_LO
+     - RW
+     - 0
+     - pending TTD, elements 0 to 7
+   * - +0x040
+     - CFG_TTD_HI
+     - RW
+     - 0
+     - pending TTD, elements 8 to 15
+   * - +0x050
+     - CFG_F[j]
+     - RW
+     - 0
+     - pending response j (0 to 3) at +0x050 + 4 j, I [15:0], Q [31:16]
+   * - +0x100
+     - SHADOW_W[i]
+     - RW
+     - 0
+     - shadow weight i at +0x100 + 4 i, I [15:0], Q [31:16]; host owns
+   * - +0x200
+     - LIVE_W[i]
+     - RO
+     - 0
+     - live weight i at +0x200 + 4 i
+   * - +0x300
+     - CFG_QW[i]
+     - RW
+     - 0
+     - pending quiescent weight i at +0x300 + 4 i, RAM
+   * - +0x400
+     - CFG_C[j][i]
+     - RW
+     - 0
+     - pending constraint entry (i, j) at +0x400 + 0x100 j + 4 i, RAM
+
+Every write to CFG_K, CFG_SCALE, CFG_TTD, CFG_F, CFG_QW and CFG_C is refused while
+the beam's COMMIT_BUSY is set.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - LANE_MISMATCH
+     - some but not all lane valids are high in a cycle
+   * - 1
+     - ELEM_SAT
+     - an ingest sample saturates
+   * - 2, 3
+     - BEAM0_OVERFLOW, BEAM1_OVERFLOW
+     - an output sample of the beam saturates
+   * - 4, 5
+     - BEAM0_SWAP, BEAM1_SWAP
+     - the beam's banks swap
+   * - 6, 7
+     - BEAM0_LATE, BEAM1_LATE
+     - a swap took effect after its index
+   * - 8
+     - WINDOW_END
+     - a window ends
+   * - 9
+     - SOLVE_DONE
+     - a solve has written its last result
+   * - 10
+     - SOLVE_FAULT
+     - the shared factorization faulted
+   * - 11, 12
+     - BEAM0_FAULT, BEAM1_FAULT
+     - the beam's own solve faulted
+   * - 13, 14
+     - BEAM0_DISCARD, BEAM1_DISCARD
+     - a result or automatic swap was discarded because ADAPTIVE was cleared
+   * - 15, 16
+     - BEAM0_ARM_CANCEL, BEAM1_ARM_CANCEL
+     - a manual arm was cancelled by setting ADAPTIVE
+   * - 17, 18
+     - BEAM0_COMMIT, BEAM1_COMMIT
+     - a commit took effect
+   * - 19
+     - ABORT_DONE
+     - an abort has finished
+   * - 20
+     - WINDOW_LATE
+     - a window start was deferred behind the read-out
+
+``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero. Writing 1 to a bit of
+INT_STATUS clears it. If the event fires in the same cycle as the clearing write,
+the bit stays set.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - host write to a shadow in the cycles after its swap
+     - held with wait states until the bank is free, then written (no earlier than
+       cycle c + 9)
+   * - host write to the shadow of an adaptive beam
+     - refused with PSLVERR, no effect
+   * - arm and swap of the same beam in one cycle
+     - the swap decided in that cycle uses the index armed before; the new arm is
+       pending afterwards for the new shadow
+   * - re-arm while armed
+     - the new index replaces the old one
+   * - counter preset while a manual swap is armed
+     - the swap fires at the first sample at or past the index in the modular
+       sense, late if the index was skipped
+   * - counter preset while an automatic swap is scheduled
+     - no effect on the swap, which counts samples from the window end
+   * - counter preset in the cycle of a valid beat
+     - the preset wins: the next beat takes the written value
+   * - swap index on a window's last snapshot
+     - the window-end beat uses the old bank (or the new one from the swap sample
+       on); the covariance is unsteered, so the window sums do not depend on it
+   * - setting ADAPTIVE while a manual arm is pending
+     - the arm is cancelled, BEAMb_ARM_CANCEL
+   * - clearing ADAPTIVE during a solve or its bank write
+     - the host owns the shadow at once, engine writes to that beam stop, the
+       result and the automatic swap are discarded, BEAMb_DISCARD
+   * - setting ADAPTIVE during a solve
+     - the beam takes part from the next window end
+   * - commit while a solve runs
+     - waits for the next configuration point, COMMIT_BUSY set
+   * - pending-configuration write while COMMIT_BUSY
+     - refused with PSLVERR
+   * - host access to CFG_C or CFG_QW while the engine uses that RAM
+     - wait states until the engine's access ends; order between them is the
+       engine's first
+   * - abort during a bank write
+     - writes stop, no swap, the live bank stays
+   * - reset during a solve
+     - the whole block returns to its reset state
+   * - INT_STATUS clear in the cycle its event fires
+     - the bit stays set
