@@ -358,7 +358,7 @@ through Y = L^-1 C, G = Y^H Y, g = G^-1 f, u = Y g and L^H w = u. The weights ar
 normalized to 16 bits with a block exponent E and written with the committed TTD
 and SH into the beam's shadow. The arithmetic, including the floating-point format
 (sign, 7-bit exponent with bias 63, 24-bit fraction, round to nearest even, flush
-to zero) and the order of every operation, is fixed in *Weight solver arithmetic*.
+to zero) and the order of every operation, is fixed in *Weight solver arithmetic* (number format and operators) and *Weight solver* (algorithm and order of operations).
 The transaction-level model reproduces it bit for bit.
 
 Every solved weight vector meets its constraints within the tolerance

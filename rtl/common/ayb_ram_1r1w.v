@@ -7,23 +7,57 @@ module ayb_ram_1r1w #(
     input  wire              clk,
     input  wire              re,
     input  wire [ADDR_W-1:0] raddr,
-    output reg  [DATA_W-1:0] rdata,
+    output wire [DATA_W-1:0] rdata,
     input  wire              we,
     input  wire [ADDR_W-1:0] waddr,
     input  wire [DATA_W-1:0] wdata
 );
 
-  // BEHAVIORAL MODEL
-  // A read of the address written in the same cycle returns the old word.
-  reg [DATA_W-1:0] mem[0:DEPTH-1];
-
-  always @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
+`ifdef AYB_ASAP7_MACROS
+  generate
+    if (DEPTH == 128 && DATA_W == 64) begin : g_fakeregfile_128x64
+      fakeregfile_128x64 u_macro (
+          .rclk     (clk),
+          .wclk     (clk),
+          .ren_in   (re),
+          .raddr_in (raddr),
+          .rdata_out(rdata),
+          .wen_in   (we),
+          .waddr_in (waddr),
+          .wdata_in (wdata),
+          .wmask_in ({DATA_W{1'b1}})
+      );
+    end else begin : g_unmapped
+      // No macro of this shape: synthesis refuses arrays over its memory limit.
+      ayb_ram_1r1w_model #(
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W),
+          .DATA_W(DATA_W)
+      ) u_model (
+          .clk  (clk),
+          .re   (re),
+          .raddr(raddr),
+          .rdata(rdata),
+          .we   (we),
+          .waddr(waddr),
+          .wdata(wdata)
+      );
     end
-    if (re) begin
-      rdata <= mem[raddr];
-    end
-  end
+  endgenerate
+`else
+  ayb_ram_1r1w_model #(
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_model (
+      .clk  (clk),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we   (we),
+      .waddr(waddr),
+      .wdata(wdata)
+  );
+`endif
 
 endmodule

@@ -9,22 +9,58 @@ module ayb_ram_sp #(
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
     input  wire [DATA_W-1:0] wdata,
-    output reg  [DATA_W-1:0] rdata
+    output wire [DATA_W-1:0] rdata
 );
 
-  // BEHAVIORAL MODEL
-  // A read returns the word in the next cycle. A write cycle leaves rdata
-  // unchanged, as on the ASAP7 fakeram macros.
-  reg [DATA_W-1:0] mem[0:DEPTH-1];
-
-  always @(posedge clk) begin
-    if (ce) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
-      end
+`ifdef AYB_ASAP7_MACROS
+  generate
+    if (DEPTH == 64 && DATA_W == 256) begin : g_fakeram_64x256
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else if (DEPTH == 256 && DATA_W == 32) begin : g_fakeram_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end else begin : g_unmapped
+      // No macro of this shape: synthesis refuses arrays over its memory limit.
+      ayb_ram_sp_model #(
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W),
+          .DATA_W(DATA_W)
+      ) u_model (
+          .clk  (clk),
+          .ce   (ce),
+          .we   (we),
+          .addr (addr),
+          .wdata(wdata),
+          .rdata(rdata)
+      );
     end
-  end
+  endgenerate
+`else
+  ayb_ram_sp_model #(
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W),
+      .DATA_W(DATA_W)
+  ) u_model (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+`endif
 
 endmodule
