@@ -106,16 +106,23 @@ Timing of the internal signals:
   change while a tag that selects it is in stages 2 to 8.
 * ``cov_win_start`` and ``cov_win_end_s2`` pulse in cycle c + 2 for the window's
   start and end beats. ``cov_win_end_index`` is updated with the end pulse.
-* ``cov_win_ready`` rises when the window's sums are final and falls after
-  ``sol_cov_release``. While it is high the solver reads rows with
-  ``sol_cov_rd_en`` and ``sol_cov_rd_row``, and each read returns one
-  ``cov_rd_valid`` pulse with ``cov_rd_data`` a fixed number of cycles later.
+* ``cov_win_ready`` rises in the cycle after the last row's write-back, 141 or 142
+  cycles after the window-end beat was on the ports, and falls in the cycle after
+  ``sol_cov_release``. While it is high the solver reads rows with ``sol_cov_rd_en``
+  and ``sol_cov_rd_row``, back to back and in any order, and each read returns one
+  ``cov_rd_valid`` pulse with ``cov_rd_data`` exactly two cycles later. A request
+  while it is low is ignored.
+* ``cov_window_active`` is high from the ``cov_win_start`` pulse until
+  ``cov_win_ready`` rises, or until the cycle after an abort. ``cov_readout_active``
+  equals ``cov_win_ready``.
+* ``cov_win_late_evt`` pulses with the ``cov_win_start`` of a deferred window.
 * ``sol_wb_we`` writes weight ``sol_wb_addr`` of beam ``sol_wb_beam``'s shadow, or
   with ``sol_wb_meta`` the scale ({SH, E} in ``sol_wb_wdata[11:0]``) and the TTD
   (``sol_wb_ttd``). The solver never writes while ``wb_sol_hold`` of that beam is
   high. ``sol_wb_done[b]`` pulses once the result of beam b is complete. The weight
   bank drops writes and done pulses for a beam that is not adaptive.
 * ``reg_run`` is the RUN bit. ``reg_single`` and ``reg_abort`` are one-cycle pulses.
+  ``reg_single`` is not pulsed while RUN is high or ``sol_busy`` is high.
   ``reg_abort`` also pulses when RUN is cleared.
 * All ``*_evt`` signals are one-cycle pulses that set INT_STATUS bits.
 

@@ -391,7 +391,9 @@ Writing ENGINE_CTRL.ABORT, or clearing RUN, stops the current window and any sol
 within 8 cycles and discards their results and any pending automatic swaps. The
 live banks are not touched. A shadow that the engine had partly written stays
 partly written and is rewritten by the next solve. ABORT_DONE is set when the
-engine is idle. A commit that was waiting then takes effect.
+engine is idle. A commit that was waiting then takes effect. After an abort no
+window starts until RUN is set again from 0, or SINGLE is written with RUN low.
+RUN keeps its written value.
 
 APB access
 ----------

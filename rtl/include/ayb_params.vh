@@ -1,6 +1,5 @@
 // Shared sizes, formats and pipeline positions of the beamformer.
-`ifndef AYB_PARAMS_VH
-`define AYB_PARAMS_VH
+// Included inside each module body, so it carries no include guard.
 
 // ARRAY
 localparam integer AYB_NUM_ELEM = 16;
@@ -60,5 +59,3 @@ localparam integer AYB_STG_ING_OUT = 5;  // aligned sample out of ingest
 localparam integer AYB_STG_PST_OUT = 6;  // steered windows out of pre-steering
 localparam integer AYB_STG_MUL = 8;  // last stage that reads a weight bank
 localparam integer AYB_LATENCY = 18;  // lane ports to beam ports, in clocks
-
-`endif

@@ -1,6 +1,5 @@
 // APB register map: byte offsets, fields and reset values.
-`ifndef AYB_REGMAP_VH
-`define AYB_REGMAP_VH
+// Included inside each module body, so it carries no include guard.
 
 localparam integer AYB_APB_ADDR_W = 16;
 localparam integer AYB_APB_DATA_W = 32;
@@ -122,5 +121,3 @@ localparam integer AYB_BEAM_ST_SHADOW_BUSY_BIT = 5;
 // SCALE fields: exponent [5:0] two's complement, output shift [13:8]
 localparam integer AYB_SCALE_EXP_LSB = 0;
 localparam integer AYB_SCALE_SHIFT_LSB = 8;
-
-`endif
