@@ -1,0 +1,14 @@
+FP_BUILD := $(BUILD)/fp
+FP_SEED ?= 1
+
+.PHONY: test-fp
+test-fp:
+	mkdir -p $(FP_BUILD)
+	verilator --binary --timing --assert -j 2 \
+	  --top-module tb_fp -Mdir $(FP_BUILD)/obj -o tb_fp \
+	  +incdir+rtl/include -F rtl/solver/fp.f dv/unit/fp/tb_fp.sv
+	$(PYTHON) dv/unit/fp/run_fp.py --sim $(FP_BUILD)/obj/tb_fp --work $(FP_BUILD)/run \
+	  --seed $(FP_SEED)
+	$(PYTHON) dv/unit/fp/rsqrt_bound.py
+
+TEST_TARGETS += test-fp
