@@ -5,7 +5,11 @@ module ayb_rst_sync (
     output wire rst_sync_n
 );
 
+  // Waiver: the second flop is the reset of the whole block, so it is flopped
+  // here and used as an asynchronous reset elsewhere by design.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
