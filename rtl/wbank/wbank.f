@@ -1,0 +1,3 @@
+ayb_wbank_store.v
+ayb_wbank_sched.v
+ayb_wbank.v
