@@ -1,0 +1,1 @@
+ayb_regs.v

@@ -1,0 +1,1 @@
+ayb_cfg_store.v
