@@ -1,0 +1,396 @@
+Weight solver
+=============
+
+The weight solver turns the covariance of a finished window into two beams of
+16-bit weights. It reads the 2,080 unique sums from the estimator, converts them
+to floating point, adds the diagonal loading and factors the loaded matrix once.
+The constraint columns of both beams are carried through the same sweeps, so the
+forward substitution costs no extra pass. Each beam then solves its own 4 x 4
+constraint system, runs a back substitution and is normalized to a block exponent
+before it is written into its shadow bank.
+
+We use the square-root-free form of the Cholesky factorization,
+A = L' D L'^H with L' unit lower triangular and D diagonal. With L = L' D^(1/2)
+this is the factorization R = L L^H of the interface specification, and every
+quantity there has a direct counterpart here:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - interface specification
+     - this document
+   * - Y = L^-1 C
+     - Z = L'^-1 C, Y = D^(-1/2) Z
+   * - G = Y^H Y
+     - G = Z^H D^-1 Z
+   * - u = Y g, L^H w = u
+     - T = Z g, L'^H w = D^-1 T
+
+The form needs one reciprocal pivot per column and no scaling of stored entries,
+so the matrix store is written only by updates.
+
+Operators and notation
+----------------------
+
+The operators are those of *Weight solver arithmetic*. Each one rounds its result
+as described there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - name
+     - operator
+   * - MUL(a, b)
+     - ``ayb_fp_mul``
+   * - ADD(a, b)
+     - ``ayb_fp_add`` with ``sub`` low
+   * - CMS(acc, x, y)
+     - ``ayb_fp_cmsub`` with ``conj_y`` low, acc - x y
+   * - CMSC(acc, x, y)
+     - ``ayb_fp_cmsub`` with ``conj_y`` high, acc - x conj(y)
+   * - RSQ(a)
+     - ``ayb_fp_rsqrt``
+   * - CVT(v, s)
+     - ``ayb_fp_from_fixed`` with value v (sign extended to 56 bits) and scale s
+   * - FIX(a, s)
+     - ``ayb_fp_to_fixed16`` with shift s
+
+Further notation:
+
+* Complex values are pairs (re, im) of floats. 0 is the encoding 0x00000000 in
+  both parts.
+* -x inverts the sign bit of both parts of x, including zeros. conj(x) inverts
+  the sign bit of the imaginary part only. Both are exact and need no operator.
+* (q, 0) is the complex value with real part q and imaginary part 0.
+* re(x) is the real part of x. A real value d used as an accumulator is the pair
+  (d, 0), and only the real part of the result is kept.
+* A float is non-finite when its exponent field is 127. A pivot is good when it is
+  finite, not zero and its sign bit is clear.
+
+The matrix size is N = 64 and the space-time index runs 0..63. Beam b owns
+constraint columns 4b..4b + 3 of the right-hand side, so column c = 4b + k is
+constraint k of beam b.
+
+Input conversion
+----------------
+
+The estimator gives R[p][q] for the unordered pair {p, q} exactly once, as the
+entry of row t at distance s, with (p, q) = (t, t + s mod 64), s = 1..32, and
+s = 32 only for t < 32. We keep every off-diagonal pair in exactly this orientation
+for the whole solve and call V[t][s] the stored value. Because V[t][s] stands for
+A[t][t + s mod 64], a value of the lower triangle is
+
+* A[p][q] = V[p][q - p + 64] when p - q > 32 (the pair is stored as row p),
+* A[p][q] = conj(V[q][p - q]) when p - q <= 32 (the pair is stored as row q).
+
+The pair p - q = 32 is stored only as row q < 32, so the second rule covers it.
+
+Conversion of the sums, with a fixed scale of 2^-32:
+
+* V[t][s] = (CVT(R_re, -32), CVT(R_im, -32)) for every stored pair.
+* R0[p] = CVT(re R[p][p], -32) for the diagonal. The imaginary part of a diagonal
+  sum is zero and is not read.
+
+Loading:
+
+1. S = sum over p of re R[p][p], exact in 56-bit two's complement.
+2. M = CVT(S, -38), the mean diagonal with the same scale as the entries.
+3. RHO = CVT(LOADING, -24), with the register zero extended.
+4. LAM = MUL(RHO, M).
+5. D[p] = ADD(R0[p], LAM) for every p.
+
+Constraints and responses of beam b, with K = K_b:
+
+* B[i][4b + k] = (CVT(C_re[i][k], -15), CVT(C_im[i][k], -15)) for k < K, and 0
+  for k >= K.
+* F_b[k] = (CVT(f_re[k], -14), CVT(f_im[k], -14)) for k < K, and 0 for k >= K.
+
+Factorization
+-------------
+
+The factorization runs sweeps j = 0..63 in order. Sweep j uses the column values
+
+* a[p] = A[p][j] for p > j, read with the rules above from the values that the
+  earlier sweeps left,
+* Z[c] = B[j][c] for c = 0..7, as the earlier sweeps left them,
+
+and the reciprocal pivot Q[j] together with the scaled values n[p] of the pivot
+step below. Sweep j does, with n and a of column j:
+
+1. Pivot. If D[j] is not good, the solve has a shared fault at pivot j.
+   Q[j] = MUL(RSQ(D[j]), RSQ(D[j])), the square of one RSQ result.
+2. Scaling. n[p] = CMS(0, a[p], (Q[j], 0)) for p > j, and
+   zq[c] = CMS(0, Z[c], (Q[j], 0)) for c = 0..7. These are the negated products
+   -a[p] Q[j] and -Z[c] Q[j].
+3. Matrix update, for every stored pair with both indices above j. For the stored
+   value V of A[p][q] (orientation as stored, p and q > j):
+   V = CMSC(V, n[p], -a[q]).
+4. Diagonal update, for p > j: D[p] = re CMSC((D[p], 0), n[p], -a[p]).
+5. Right-hand side update, for p > j and c = 0..7:
+   B[p][c] = CMS(B[p][c], n[p], -Z[c]).
+6. Gram update, for each beam b and 0 <= k <= l <= 3:
+   G_b[k][l] = CMSC(G_b[k][l], zq[4b + l], Z[4b + k]). G_b starts at 0 before
+   sweep 0.
+
+Every stored value receives its updates in sweep order, and every operation
+depends only on values of earlier sweeps or of steps 1 and 2 of the same sweep, so
+the order in which the lanes issue the operations of a sweep does not change any
+result. Note that step 3 uses the stored orientation: the update of V[t][s] takes
+n of index t and a of index t + s mod 64 even where that is the upper triangle.
+
+After sweep 63, B[j][c] holds Z = L'^-1 C, Q[j] = 1 / D[j] of the pivots and G_b
+holds Z_b^H D^-1 Z_b, the Gram matrix of beam b.
+
+Constraint solve
+----------------
+
+Each participating beam solves G_b g = F_b with the same square-root-free method
+on a 4 x 4 matrix H. We drop the index b. The lower triangle of H is built from G
+with the padding for K < 4:
+
+* H[l][l] = re G[l][l] for l < K, and 1.0 (0x3F000000) for l >= K.
+* H[l][k] = conj(G[k][l]) for k < l < K, and 0 when l >= K.
+* z[k] = F[k].
+
+Then, for k = 0..3 in order:
+
+1. If H[k][k] is not good, beam b has a Gram pivot fault.
+   P[k] = MUL(RSQ(H[k][k]), RSQ(H[k][k])).
+2. m[l] = CMS(0, H[l][k], (P[k], 0)) for l = k + 1..3.
+3. For l = k + 1..3 and then i = l..3: H[i][l] = CMSC(H[i][l], m[i], -H[l][k]),
+   keeping only the real part when i = l.
+4. z[l] = CMS(z[l], m[l], -z[k]) for l = k + 1..3.
+
+Back substitution, for k = 3 down to 0:
+
+1. s = z[k].
+2. s = CMSC(s, g[l], H[l][k]) for l = 3 down to k + 1.
+3. g[k] = (MUL(P[k], re s), MUL(P[k], im s)).
+
+The H[l][k] of step 2 are the values that the factorization left below the
+diagonal (after their own updates in earlier steps, never scaled).
+
+Weights
+-------
+
+For each participating beam b:
+
+1. T[p] = CMS(CMS(CMS(CMS(0, B[p][4b], -g[0]), B[p][4b + 1], -g[1]),
+   B[p][4b + 2], -g[2]), B[p][4b + 3], -g[3]) for every p, that is T = Z_b g
+   accumulated in column order.
+2. Back substitution, for i = 63 down to 0:
+
+   * w[i] = (MUL(Q[i], re T[i]), MUL(Q[i], im T[i])),
+   * then for every p < i, T[p] = CMS(T[p], w[i], V[p][i - p]) when
+     i - p <= 32 (the stored value holds conj A[i][p]), and
+     T[p] = CMSC(T[p], w[i], V[i][p - i + 64]) when i - p > 32 (the stored value
+     holds A[i][p]).
+
+   Each T[p] therefore receives its updates in the order i = 63, 62, ..., p + 1.
+
+w is the solution of R w = C_b (C_b^H R^-1 C_b)^-1 f_b in the float scale of the
+solve. The conversion scale 2^-32 cancels out of the weights.
+
+Normalization
+-------------
+
+The weights of a beam share one exponent E (the weight bank format of the
+interface specification, real value W 2^(E - 15)).
+
+1. e is the largest exponent field among the 128 parts re w[i] and im w[i] that
+   are not zero. If every part is zero, E = 0 and every W is 0.
+2. Otherwise E = e - 62, so the largest part lies in [2^(E-1), 2^E).
+3. W_re[i] = FIX(re w[i], 77 - e) and W_im[i] = FIX(im w[i], 77 - e). A part that
+   rounds up to 2^15 is saturated to 32767 by the operator. This is the only way
+   the operator can saturate here, and it is not a fault.
+4. The beam has a range fault when E < -32, E > 31, or SH - E is outside 0..47,
+   with SH the committed output shift.
+
+The bank receives the 64 weights {W_im, W_re}, the scale {SH, E} and the committed
+TTD of the beam.
+
+Faults and fallback
+-------------------
+
+The solver checks every result as it is produced. Which operations belong to the
+shared factorization and which to one beam:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - owner
+     - operations
+   * - shared
+     - conversion of R, loading, every pivot D[j], RSQ and Q[j] of the main
+       factorization, n[p], matrix and diagonal updates
+   * - beam b
+     - B columns 4b..4b + 3 and their zq, G_b, the constraint solve, T, w and the
+       normalization of beam b
+
+Outcomes:
+
+* Shared fault: a pivot D[j] that is not good, or a non-finite result of a
+  shared operation. SOLVE_STATUS.SHARED_FAULT is set, the pivot field holds the
+  smallest j whose pivot was not good (0 if every pivot was good), NONFINITE is
+  set if a shared result was non-finite, and INT_STATUS.SOLVE_FAULT fires. Every
+  participating beam falls back with cause 1. The BEAMb_FAULT bits stay clear,
+  because no beam faulted on its own.
+* Beam fault: for a beam without a shared fault, the cause is 2 if a Gram pivot
+  was not good, otherwise 3 if a result of that beam was non-finite, otherwise 4
+  for a range fault. SOLVE_STATUS.BEAMb_FAULT and INT_STATUS.BEAMb_FAULT are set,
+  and only that beam falls back.
+* Fallback: the beam's committed quiescent weights, {SH, Eq} and TTD are written
+  into its shadow in place of the solution.
+
+A solve that faults runs the same schedule as one that does not, so SOLVE_CYCLES
+does not change. A dead element with zero loading gives D[j] = 0 exactly at its
+first index and faults deterministically. Note that such a pivot also sets
+NONFINITE, because RSQ of zero is not finite.
+
+Control
+-------
+
+Configuration point and prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a window has started and no solve is in flight, the solver pulses the
+configuration request of the beam configuration store and waits for its answer,
+so a waiting commit takes effect there. It then reads the committed C of both
+beams (512 reads, back to back) into the right-hand-side store, writing zeros for
+columns k >= K. The load is off the adaptation path, because a window lasts
+far longer than it. A solve does not start before its load has finished.
+
+While RUN is low and no single window or solve is in flight, the solver reports
+the engine idle, so a commit takes effect at once.
+
+Participation, abort and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A beam takes part in a solve when it is adaptive in the cycle of the window-end
+  pulse. Clearing ADAPTIVE removes it at once: the solver writes nothing more to
+  that beam and sends it no done pulse.
+* ENGINE_CTRL.ABORT, or clearing RUN, stops the solver in the next cycle. Results
+  still in the operator pipelines are dropped, no further bank write is made and no
+  done pulse is sent. ABORT_DONE fires once the solver is idle again.
+* SOLVE_STATUS is updated when the last result of a solve is written, together
+  with SOLVE_CYCLES and SOLVE_DONE.
+* ENGINE_STATUS.SOLVE is high from the window-end pulse to the last bank write.
+  ENGINE_STATUS.WRITE is high while the solver writes shadows.
+
+Schedule
+--------
+
+The datapath has 8 lanes, each with one ``ayb_fp_cmsub``, two 1R1W 128 x 64
+register-file banks for the stored pairs and one 1R1W 64 x 64 bank for the
+right-hand side. Next to the lanes sit one RSQ unit with its squaring MUL, a
+constraint-solve unit with its own CMS and two MUL, four MUL for the weights of the
+back substitution and two FIX converters. The read-out has 8 complex CVT (one per
+lane) and one for the diagonal, and the constraint load has its own complex CVT.
+
+Lane l keeps the stored pairs at distances s = l + 1, 16 - l, 17 + l and 32 - l,
+so lane 0 has 1, 16, 17 and 32 and lane 7 has 8, 9, 24 and 25. Pairing distance s
+with 33 - s gives every lane about the same number of active pairs in each sweep.
+The first two distances sit in bank 0 and the last two in bank 1, at address
+64 (slot mod 2) + t within the bank. The diagonal update, the right-hand-side row
+and the scaling of index p belong to lane p mod 8, and Gram entry e (0..19, beam 0
+first, upper triangle in row order) to lane e mod 8. D, Q, the column values a, n
+and Z with their next-sweep copies, the Gram sums and the T and w vectors sit in
+flops.
+
+Sweep j issues, in each lane:
+
+1. the diagonal update of D[j + 1] and the right-hand-side row j + 1, if the lane
+   owns index j + 1,
+2. the pairs of index j + 1 (the first element of every range of active t), whose
+   results form the column values of the next sweep,
+3. the remaining pairs, the diagonal updates and right-hand-side rows above
+   j + 1, and the lane's Gram entries,
+4. the scaling of index j + 1, inserted as soon as Q[j + 1] is ready.
+
+Items 1 and 2 come first so that the next pivot and its scaling run while the rest
+of the sweep is issued. A sweep ends when every lane has issued its work, and the
+next one starts 15 clocks later, when every result has been written. The back
+substitution runs 64 steps of 32 clocks, both beams in each step.
+
+Phases for a solve with both beams taking part, in clocks after the window-end
+beat, measured in the unit testbench with a ready 128 clocks after the window-end
+pulse:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - phase
+     - starts at
+     - clocks
+   * - wait for the estimator
+     - 2
+     - 128
+   * - read-out, conversion and loading
+     - 130
+     - 265
+   * - 65 sweeps
+     - 395
+     - 10,044
+   * - constraint solve
+     - 10,439
+     - 379
+   * - T = Z g
+     - 10,818
+     - 82
+   * - back substitution
+     - 10,900
+     - 2,050
+   * - normalization and bank writes
+     - 12,950
+     - 270
+   * - last bank write
+     - 13,219
+     -
+
+The bank receives the 64 weights and then the scale of beam 0, then those of beam
+1. A write waits while the weight bank holds that beam. SOLVE_CYCLES is therefore
+13,219 when both beams take part and the bank holds no write, 66 less when only
+beam 0 takes part, and one more for every held cycle. With no beam taking part it
+is the clock at which the write phase ends. It does not depend on the
+data or on a fault. The read-out wait is set by the estimator, so the value at
+the top level is the one measured there.
+
+Verification
+------------
+
+The unit testbench drives ``ayb_solver`` alone with a behavioral covariance source
+and weight bank. Python builds the covariance of plane waves in noise, runs the
+testbench and checks every solve against the bit-accurate model and against a
+double-precision LCMV solution (``scipy.linalg.cho_factor`` and ``cho_solve``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - check
+     - limit
+   * - weights and exponent
+     - bit-exact to the model
+   * - SOLVE_STATUS
+     - equal to the model
+   * - weights against SciPy
+     - relative error norm at most 2^-10
+   * - constraints
+     - the interface specification's tolerance
+   * - fallback
+     - the committed quiescent weights and Eq
+   * - SOLVE_CYCLES
+     - at most 14,400, one value for every solve with both beams and no hold
+
+The cases are: K = 1 and 4, K = 2, 3 and 1 after K = 4, two and three interferers,
+zero loading, a full-scale interferer, a dead element with zero loading (shared
+fault at pivot 20), a manual beam, no adaptive beam, a shift out of range, an abort in the
+factorization and a reset in the back substitution, each followed by a clean
+solve, and random holds on beam 1. The bound checker asserts that no write reaches
+a held beam, that rows are read only while the window is ready, that a RAM bank
+has one writer per cycle and is never read at the word being written, and that an
+abort stops writes at once. The last run gave 170 checks passed and none failed.

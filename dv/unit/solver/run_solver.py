@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+import scipy.linalg
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "model"))
+
+N = 64
+NUM_ELEM = 16
+NUM_TAP = 4
+SNAPS = 256
+SNAP_SPACING = 128  # samples between snapshots
+ACC_MASK = (1 << 48) - 1
+BEAM_BASE = 0x1000
+CFG_COMMIT = 0x030
+CFG_K = 0x034
+CFG_SCALE = 0x038
+CFG_TTD_LO = 0x03C
+CFG_TTD_HI = 0x040
+CFG_F = 0x050
+CFG_QW = 0x300
+CFG_C = 0x400
+# Relative weight error against the double-precision solution.
+WEIGHT_TOL = 2.0**-10
+# The solve must finish within the adaptation target.
+CYCLE_TARGET = 14400
+VERBOSE = False
+
+try:
+    from ayb_model import solver as model_solver
+except ImportError:
+    model_solver = None
+
+
+def element_delay(e, azimuth, elevation):
+    """Plane-wave delay in samples across the 4 x 4 half-wavelength tile."""
+    row, col = divmod(e, 4)
+    return 0.5 * (col * np.sin(azimuth) * np.cos(elevation) + row * np.sin(elevation))
+
+
+def snapshots(rng, sources, noise, dead=()):
+    """Integer space-time snapshots z[m][4e + k] of plane waves plus noise."""
+    z = np.zeros((SNAPS, N), dtype=complex)
+    times = np.arange(SNAPS) * SNAP_SPACING
+    for power, azimuth, elevation, tones in sources:
+        freqs = rng.uniform(-0.45, 0.45, tones)
+        phases = rng.uniform(0, 2 * np.pi, (tones, SNAPS))
+        amp = np.sqrt(power / tones)
+        for e in range(NUM_ELEM):
+            delay = element_delay(e, azimuth, elevation)
+            for k in range(NUM_TAP):
+                n = times - k - delay
+                value = amp * np.exp(1j * (2 * np.pi * freqs[:, None] * n[None, :] + phases))
+                z[:, 4 * e + k] += value.sum(axis=0)
+    z += np.sqrt(noise / 2) * (rng.standard_normal(z.shape) + 1j * rng.standard_normal(z.shape))
+    z_re = np.clip(np.round(z.real), -32768, 32767).astype(np.int64)
+    z_im = np.clip(np.round(z.imag), -32768, 32767).astype(np.int64)
+    for e in dead:
+        z_re[:, 4 * e:4 * e + 4] = 0
+        z_im[:, 4 * e:4 * e + 4] = 0
+    return z_re, z_im
+
+
+def covariance(z_re, z_im):
+    """Exact R = sum z z^H in integers."""
+    r_re = z_re.T @ z_re + z_im.T @ z_im
+    r_im = z_im.T @ z_re - z_re.T @ z_im
+    return r_re, r_im
+
+
+def cov_rows(r_re, r_im):
+    """Rows of the estimator read-out as hex words."""
+    lines = []
+    for t in range(N):
+        word = 0
+        for s in range(33):
+            if s == 32 and t >= 32:
+                continue
+            q = (t + s) % N
+            re = int(r_re[t, q]) & ACC_MASK
+            im = int(r_im[t, q]) & ACC_MASK
+            word |= (re | im << 48) << (96 * s)
+        lines.append(f"{word:0792x}")
+    return lines
+
+
+def steering(azimuth, elevation, tap):
+    c = np.zeros(N, dtype=complex)
+    for e in range(NUM_ELEM):
+        c[4 * e + tap] = np.exp(-2j * np.pi * 0.1 * element_delay(e, azimuth, elevation))
+    return c
+
+
+class Beam:
+    def __init__(self, rng, num_cons, shift, look):
+        self.num_cons = num_cons
+        self.shift = shift
+        cols = []
+        for k in range(4):
+            vec = steering(look[0] + 0.05 * k, look[1], k % NUM_TAP) * 0.25
+            cols.append(vec)
+        self.c = [[(int(round(v.real * 32768)), int(round(v.imag * 32768))) for v in col]
+                  for col in cols]
+        self.f = [(16384, 0)] + [(int(rng.integers(-4000, 4000)), 0) for _ in range(3)]
+        self.quiescent = [(int(rng.integers(-30000, 30000)), int(rng.integers(-30000, 30000)))
+                          for _ in range(N)]
+        self.quiescent_exp = int(rng.integers(-8, 8))
+        self.ttd = int(rng.integers(0, 16))
+
+    def writes(self, b):
+        base = BEAM_BASE * (b + 1)
+        out = [(base + CFG_K, self.num_cons),
+               (base + CFG_SCALE, (self.quiescent_exp & 0x3F) | self.shift << 8),
+               (base + CFG_TTD_LO, self.ttd * 0x11111111),
+               (base + CFG_TTD_HI, self.ttd * 0x11111111)]
+        for k in range(4):
+            re, im = self.f[k]
+            out.append((base + CFG_F + 4 * k, (re & 0xFFFF) | (im & 0xFFFF) << 16))
+        for i in range(N):
+            re, im = self.quiescent[i]
+            out.append((base + CFG_QW + 4 * i, (re & 0xFFFF) | (im & 0xFFFF) << 16))
+        for k in range(4):
+            for i in range(N):
+                re, im = self.c[k][i]
+                out.append((base + CFG_C + 0x100 * k + 4 * i, (re & 0xFFFF) | (im & 0xFFFF) << 16))
+        out.append((base + CFG_COMMIT, 1))
+        return out
+
+    def model_config(self):
+        return model_solver.BeamConfig(num_cons=self.num_cons, c=self.c, f=self.f,
+                                       shift=self.shift, quiescent=self.quiescent,
+                                       quiescent_exp=self.quiescent_exp, ttd=self.ttd)
+
+    def matrices(self):
+        k = self.num_cons
+        c = np.array([[complex(re, im) / 32768 for re, im in col] for col in self.c[:k]]).T
+        f = np.array([complex(re, im) / 16384 for re, im in self.f[:k]])
+        return c, f
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def signed6(value):
+    value &= 0x3F
+    return value - 0x40 if value & 0x20 else value
+
+
+def build_cases(rng):
+    """Scenarios and the script that runs them."""
+    cases = []
+    script = []
+    beams = [Beam(rng, 1, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))]
+
+    def scenario(name, sources, noise, loading, adaptive, dead=(), hold=0, abort=0,
+                 reconfigure=None, reset=0):
+        if reconfigure is not None:
+            b, beam = reconfigure
+            beams[b] = beam
+            script.extend(f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beam.writes(b))
+        z_re, z_im = snapshots(rng, sources, noise, dead)
+        r_re, r_im = covariance(z_re, z_im)
+        index = len(cases)
+        cases.append(dict(name=name, r_re=r_re, r_im=r_im, loading=loading, adaptive=adaptive,
+                          beams=list(beams), abort=abort or reset, hold=hold))
+        script.append(f"adaptive {adaptive}")
+        script.append(f"loading {loading:08x}")
+        script.append(f"hold {hold}")
+        if reset:
+            # the configuration store is reset too, so the host writes it again
+            script.append(f"reset {index} {reset}")
+            for b in range(2):
+                script.extend(f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beams[b].writes(b))
+        elif abort:
+            script.append(f"abort {index} {abort}")
+        else:
+            script.append(f"solve {index}")
+
+    for b in range(2):
+        script.extend(f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beams[b].writes(b))
+
+    interferers = [(1000.0 * 1000, 0.9, -0.2, 6), (1000.0 * 1000, -1.0, 0.4, 6)]
+    signal = [(100.0, 0.3, 0.1, 4)]
+    scenario("two interferers, K 1 and 4", signal + interferers, 1000.0, 1 << 20, 3)
+    scenario("three interferers, hold on beam 1", signal + interferers + [(1e6, 0.2, -0.6, 6)],
+             1000.0, 1 << 18, 3, hold=1)
+    scenario("K 2 on beam 1 after K 4", interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(1, Beam(rng, 2, 14, (-0.4, 0.2))))
+    scenario("K 3 on beam 0, zero loading", interferers, 2000.0, 0, 3,
+             reconfigure=(0, Beam(rng, 3, 15, (0.3, 0.1))))
+    scenario("abort during the factorization", interferers, 1000.0, 1 << 20, 3, abort=3000)
+    scenario("solve after the abort", interferers, 1000.0, 1 << 20, 3)
+    scenario("dead element, zero loading", interferers, 1000.0, 0, 3, dead=(5,))
+    scenario("full-scale interferer", [(3e8, 0.5, 0.0, 8)], 1000.0, 1 << 16, 3)
+    scenario("beam 1 manual", interferers, 1000.0, 1 << 20, 1)
+    scenario("shift out of range on beam 1", interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(1, Beam(rng, 2, 63, (-0.4, 0.2))))
+    scenario("K 4 on both beams", signal + interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(1, Beam(rng, 4, 15, (-0.4, 0.2))))
+    scenario("K 4 on beam 0", signal + interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(0, Beam(rng, 4, 15, (0.3, 0.1))))
+    scenario("K 1 on beam 0 after K 4", interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(0, Beam(rng, 1, 15, (0.3, 0.1))))
+    scenario("K 3 on beam 1 after K 4", interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(1, Beam(rng, 3, 15, (-0.4, 0.2))))
+    scenario("reset during the back substitution", interferers, 1000.0, 1 << 20, 3,
+             reset=11500)
+    scenario("first solve after the reset", interferers, 1000.0, 1 << 20, 3)
+    scenario("no beam adaptive", interferers, 1000.0, 1 << 20, 0)
+    return cases, script
+
+
+def parse_output(path):
+    solves = {}
+    aborts = set()
+    errors = None
+    current = None
+    for line in path.read_text().splitlines():
+        parts = line.split()
+        if parts[0] == "solve":
+            index = int(parts[1])
+            current = dict(status=int(parts[2], 16), cycles=int(parts[3]),
+                           writes=[int(parts[4]), int(parts[5])],
+                           done=[int(parts[6]), int(parts[7])],
+                           scale=[int(parts[8], 16), int(parts[9], 16)],
+                           ttd=[int(parts[10], 16), int(parts[11], 16)],
+                           w=[[0] * N, [0] * N])
+            solves[index] = current
+        elif parts[0] == "w":
+            current["w"][int(parts[1])][int(parts[2])] = int(parts[3], 16)
+        elif parts[0] == "abort":
+            aborts.add(int(parts[1]))
+        elif parts[0] == "errors":
+            errors = int(parts[1])
+    return solves, aborts, errors
+
+
+def check(cases, solves, aborts, tb_errors):
+    passed = 0
+    failed = []
+
+    def verdict(name, ok, detail=""):
+        nonlocal passed
+        if ok:
+            passed += 1
+            if VERBOSE:
+                print(f"pass: {name}")
+        else:
+            failed.append(f"{name}: {detail}")
+
+    verdict("testbench checks", tb_errors == 0, f"{tb_errors} testbench errors")
+    cycles_seen = set()
+    for index, case in enumerate(cases):
+        name = f"case {index} ({case['name']})"
+        if case["abort"]:
+            verdict(name + " abort", index in aborts, "abort not completed")
+            continue
+        if index not in solves:
+            verdict(name, False, "no result")
+            continue
+        out = solves[index]
+        if case["adaptive"] == 3 and not case["hold"]:
+            cycles_seen.add(out["cycles"])
+        verdict(name + " cycles", 0 < out["cycles"] <= CYCLE_TARGET,
+                f"SOLVE_CYCLES {out['cycles']} over {CYCLE_TARGET}")
+        r = case["r_re"] + 1j * case["r_im"]
+        rho = case["loading"] / 2.0**24
+        r_loaded = r + rho * np.trace(r).real / N * np.eye(N)
+        part = [bool(case["adaptive"] >> b & 1) for b in range(2)]
+
+        expected = None
+        if model_solver is not None:
+            configs = [beam.model_config() for beam in case["beams"]]
+            try:
+                expected = model_solver.solve(case["r_re"].tolist(), case["r_im"].tolist(),
+                                              case["loading"], configs, part)
+            except Exception as error:  # a model that cannot run is a failure, not a skip
+                verdict(name + " bit-exact model", False, f"model raised {error!r}")
+                expected = None
+            if expected is not None:
+                verdict(name + " status", out["status"] == expected.status_word(),
+                        f"status {out['status']:08x}, model {expected.status_word():08x}")
+
+        for b in range(2):
+            bname = f"{name} beam {b}"
+            if not part[b]:
+                verdict(bname + " untouched", out["writes"][b] == 0 and out["done"][b] == 0,
+                        f"{out['writes'][b]} writes to a manual beam")
+                continue
+            verdict(bname + " writes", out["writes"][b] == 65 and out["done"][b] == 1,
+                    f"{out['writes'][b]} writes, {out['done'][b]} done pulses")
+            beam = case["beams"][b]
+            words = out["w"][b]
+            w_int = [(signed16(x), signed16(x >> 16)) for x in words]
+            exponent = signed6(out["scale"][b])
+            shift = (out["scale"][b] >> 6) & 0x3F
+            verdict(bname + " shift and ttd", shift == beam.shift and
+                    out["ttd"][b] == beam.ttd * 0x1111111111111111,
+                    f"shift {shift}, ttd {out['ttd'][b]:016x}")
+            if expected is not None:
+                result = expected.beams[b]
+                verdict(bname + " bit-exact weights", w_int == [tuple(x) for x in result.weights]
+                        and exponent == result.exponent,
+                        f"exponent {exponent} vs {result.exponent}, "
+                        f"{sum(1 for a, m in zip(w_int, result.weights) if a != tuple(m))} "
+                        "weights differ")
+            fault = (out["status"] >> (16 + 4 * b)) & 0xF
+            if fault:
+                verdict(bname + " fallback", w_int == beam.quiescent and
+                        exponent == beam.quiescent_exp, "fallback weights differ from quiescent")
+                continue
+            c, f = beam.matrices()
+            w_ref = scipy.linalg.cho_solve(scipy.linalg.cho_factor(r_loaded), c)
+            w_ref = w_ref @ np.linalg.solve(c.conj().T @ w_ref, f)
+            w_hw = np.array([complex(re, im) for re, im in w_int]) * 2.0**(exponent - 15)
+            error = np.linalg.norm(w_hw - w_ref) / np.linalg.norm(w_ref)
+            verdict(bname + " weights against SciPy", error <= WEIGHT_TOL,
+                    f"relative error {error:.3g} over {WEIGHT_TOL:.3g}")
+            miss = np.abs(c.conj().T @ w_hw - f)
+            limit = 2.0**(exponent - 8)
+            verdict(bname + " constraints", np.all(miss <= limit),
+                    f"constraint miss {miss.max():.3g} over {limit:.3g}")
+
+    # Dead element with zero loading must fault at its first index.
+    for index, case in enumerate(cases):
+        if case["name"].startswith("dead") and index in solves:
+            status = solves[index]["status"]
+            verdict(f"case {index} shared fault at pivot 20", (status & 1) and
+                    ((status >> 8) & 0x3F) == 20, f"status {status:08x}")
+    verdict("constant SOLVE_CYCLES with both beams and no hold", len(cycles_seen) == 1,
+            f"values {sorted(cycles_seen)}")
+    print(f"SOLVE_CYCLES {sorted(cycles_seen)} (target {CYCLE_TARGET})")
+    if model_solver is None:
+        failed.append("bit-exact model: ayb_model.solver not found")
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--verbose", action="store_true")
+    args = parser.parse_args()
+    global VERBOSE
+    VERBOSE = args.verbose
+    work = pathlib.Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    cases, script = build_cases(rng)
+    cov_lines = []
+    for case in cases:
+        cov_lines.extend(cov_rows(case["r_re"], case["r_im"]))
+    (work / "cov.hex").write_text("\n".join(cov_lines) + "\n")
+    (work / "script.txt").write_text("\n".join(script) + "\n")
+    out = work / "out.txt"
+    if out.exists():
+        out.unlink()
+    run = subprocess.run([args.sim, f"+script={work / 'script.txt'}", f"+cov={work / 'cov.hex'}",
+                          f"+out={out}"], timeout=900, check=False)
+    if run.returncode != 0 or not out.exists():
+        print("0 passed, 1 failed")
+        print(f"FAIL: simulation exited with {run.returncode}")
+        return 1
+    solves, aborts, tb_errors = parse_output(out)
+    passed, failed = check(cases, solves, aborts, tb_errors if tb_errors is not None else -1)
+    for line in failed:
+        print(f"FAIL: {line}")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,238 @@
+// Weight normalization, quiescent fallback and shadow bank writes of both beams.
+module ayb_solver_write (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          wr_flush,
+    input  wire          wr_start,
+    output wire          wr_done,
+    input  wire [   1:0] wr_part,         // beam still takes part
+    input  wire [   1:0] wr_fallback,
+    input  wire [  13:0] back_exp_max,
+    input  wire [  11:0] cfg_shift,
+    input  wire [  11:0] cfg_qexp,
+    input  wire [ 127:0] cfg_ttd,
+    input  wire [4095:0] buf_t0,
+    input  wire [4095:0] buf_t1,
+    // QUIESCENT READS
+    output reg           wr_cfg_rd_en,
+    output reg           wr_cfg_rd_beam,
+    output reg  [   7:0] wr_cfg_rd_addr,
+    input  wire [  31:0] cfg_rd_data,
+    // WEIGHT STORE
+    output reg           wr_t_we,
+    output reg           wr_t_beam,
+    output reg  [   5:0] wr_t_idx,
+    output reg  [  63:0] wr_t_data,
+    // WEIGHT BANK
+    input  wire [   1:0] wb_sol_hold,
+    output wire          sol_wb_we,
+    output wire          sol_wb_beam,
+    output wire          sol_wb_meta,
+    output wire [   5:0] sol_wb_addr,
+    output wire [  31:0] sol_wb_wdata,
+    output wire [  63:0] sol_wb_ttd,
+    output reg  [   1:0] sol_wb_done,
+    output wire          wr_writing
+);
+
+  // Waiver: the shared headers hold constants for every unit, so most are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ayb_params.vh"
+  `include "ayb_fp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [6:0] LAST_INDEX = AYB_NUM_DOF[6:0] - 7'd1;
+  localparam integer FIX_LAT = AYB_FP_TOFIX_LAT;
+  localparam integer CONV_LAT = 1 + FIX_LAT;  // operand register and converter
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CONVERT = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_WRITE = 3'd3;
+  localparam [2:0] ST_META = 3'd4;
+  localparam [2:0] ST_NEXT = 3'd5;
+
+  // EXPONENT
+  // E = e - 62 for the largest exponent field e, and the converter shift is
+  // 15 - E = 77 - e. A beam whose parts are all zero keeps E = 0.
+  wire [6:0] exp_field0 = back_exp_max[6:0];
+  wire [6:0] exp_field1 = back_exp_max[13:7];
+  wire [5:0] beam_exp0 = (exp_field0 == 0) ? 6'd0 : exp_field0[5:0] - 6'd62;
+  wire [5:0] beam_exp1 = (exp_field1 == 0) ? 6'd0 : exp_field1[5:0] - 6'd62;
+  wire signed [7:0] fix_shift0 = (exp_field0 == 0) ? 8'sd0 : 8'sd77 - $signed({1'b0, exp_field0});
+  wire signed [7:0] fix_shift1 = (exp_field1 == 0) ? 8'sd0 : 8'sd77 - $signed({1'b0, exp_field1});
+
+  reg [2:0] wr_state;
+  reg wr_beam;
+  reg [6:0] wr_count;
+  reg [CONV_LAT-1:0] conv_pipe;
+  reg [5:0] conv_idx[0:CONV_LAT-1];
+  integer stage;
+
+  // CONVERSION
+  // Every beam runs the same conversion pass, so the schedule does not depend on
+  // a fault. A fallback beam takes the quiescent word read in the same pass.
+  reg [63:0] conv_word;
+  reg signed [7:0] conv_shift;
+  wire [15:0] fix_re;
+  wire [15:0] fix_im;
+  reg [31:0] quiescent_q;
+
+  always @(posedge clk) begin
+    conv_word   <= wr_beam ? buf_t1[64*wr_count[5:0]+:64] : buf_t0[64*wr_count[5:0]+:64];
+    conv_shift  <= wr_beam ? fix_shift1 : fix_shift0;
+    quiescent_q <= cfg_rd_data;
+  end
+
+  // The saturation flag is not used: with the shift above only a part that rounds
+  // up to 2^15 can saturate.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ayb_fp_to_fixed16 u_fix_re (
+      .clk      (clk),
+      .a        (conv_word[31:0]),
+      .shift    (conv_shift),
+      .q        (fix_re),
+      .range_err()
+  );
+
+  ayb_fp_to_fixed16 u_fix_im (
+      .clk      (clk),
+      .a        (conv_word[63:32]),
+      .shift    (conv_shift),
+      .q        (fix_im),
+      .range_err()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk) begin
+    conv_idx[0] <= wr_count[5:0];
+    for (stage = 1; stage < CONV_LAT; stage = stage + 1) begin
+      conv_idx[stage] <= conv_idx[stage-1];
+    end
+  end
+
+  // SEQUENCE
+  wire        beam_hold = wb_sol_hold[wr_beam];
+  wire        beam_part = wr_part[wr_beam];
+  wire [ 5:0] beam_shift = cfg_shift[6*wr_beam+:6];
+  wire [ 5:0] beam_eq = cfg_qexp[6*wr_beam+:6];
+  wire [ 5:0] beam_e = wr_beam ? beam_exp1 : beam_exp0;
+  wire [ 5:0] scale_e = wr_fallback[wr_beam] ? beam_eq : beam_e;
+  wire [31:0] stored_word = wr_beam ? buf_t1[64*wr_count[5:0]+:32] : buf_t0[64*wr_count[5:0]+:32];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_state <= ST_IDLE;
+      wr_beam <= 1'b0;
+      wr_count <= 7'd0;
+      conv_pipe <= {CONV_LAT{1'b0}};
+      wr_cfg_rd_en <= 1'b0;
+      wr_cfg_rd_beam <= 1'b0;
+      wr_cfg_rd_addr <= 8'd0;
+      sol_wb_done <= 2'b00;
+    end else if (wr_flush) begin
+      wr_state <= ST_IDLE;
+      conv_pipe <= {CONV_LAT{1'b0}};
+      wr_cfg_rd_en <= 1'b0;
+      sol_wb_done <= 2'b00;
+    end else begin
+      wr_cfg_rd_en <= 1'b0;
+      sol_wb_done <= 2'b00;
+      conv_pipe <= {conv_pipe[CONV_LAT-2:0], wr_state == ST_CONVERT};
+      case (wr_state)
+        ST_IDLE: begin
+          if (wr_start) begin
+            wr_state <= ST_CONVERT;
+            wr_beam  <= 1'b0;
+            wr_count <= 7'd0;
+          end
+        end
+        ST_CONVERT: begin
+          wr_cfg_rd_en <= wr_fallback[wr_beam];
+          wr_cfg_rd_beam <= wr_beam;
+          wr_cfg_rd_addr <= {2'b00, wr_count[5:0]};
+          wr_count <= wr_count + 7'd1;
+          if (wr_count == LAST_INDEX) begin
+            wr_state <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (conv_pipe == 0) begin
+            if (!wr_beam) begin
+              wr_beam  <= 1'b1;
+              wr_count <= 7'd0;
+              wr_state <= ST_CONVERT;
+            end else begin
+              wr_beam  <= 1'b0;
+              wr_count <= 7'd0;
+              wr_state <= ST_WRITE;
+            end
+          end
+        end
+        ST_WRITE: begin
+          if (!beam_part) begin
+            wr_state <= ST_NEXT;
+          end else if (!beam_hold) begin
+            wr_count <= wr_count + 7'd1;
+            if (wr_count == LAST_INDEX) begin
+              wr_state <= ST_META;
+            end
+          end
+        end
+        ST_META: begin
+          if (!beam_part) begin
+            wr_state <= ST_NEXT;
+          end else if (!beam_hold) begin
+            sol_wb_done[wr_beam] <= 1'b1;
+            wr_state <= ST_NEXT;
+          end
+        end
+        ST_NEXT: begin
+          wr_count <= 7'd0;
+          if (!wr_beam) begin
+            wr_beam  <= 1'b1;
+            wr_state <= ST_WRITE;
+          end else begin
+            wr_beam  <= 1'b0;
+            wr_state <= ST_IDLE;
+          end
+        end
+        default: begin
+          wr_state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // CONVERTED WORDS
+  // The quiescent word arrives two cycles after its read, one cycle before the
+  // converter output, and is held one cycle to line up with it.
+  wire conv_fallback = wr_fallback[wr_beam];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_t_we   <= 1'b0;
+      wr_t_beam <= 1'b0;
+      wr_t_idx  <= 6'd0;
+      wr_t_data <= 64'd0;
+    end else begin
+      wr_t_we   <= conv_pipe[CONV_LAT-1] & ~wr_flush;
+      wr_t_beam <= wr_beam;
+      wr_t_idx  <= conv_idx[CONV_LAT-1];
+      wr_t_data <= {32'd0, conv_fallback ? quiescent_q : {fix_im, fix_re}};
+    end
+  end
+
+  // BANK WRITE PORT
+  // The write is gated by the hold of its beam in the same cycle, so a beam is
+  // never written while the weight bank still references its shadow.
+  assign sol_wb_we = ((wr_state == ST_WRITE) || (wr_state == ST_META)) && beam_part && !beam_hold;
+  assign sol_wb_beam = wr_beam;
+  assign sol_wb_meta = (wr_state == ST_META);
+  assign sol_wb_addr = (wr_state == ST_META) ? 6'd0 : wr_count[5:0];
+  assign sol_wb_wdata = (wr_state == ST_META) ? {20'd0, beam_shift, scale_e} : stored_word;
+  assign sol_wb_ttd = cfg_ttd[64*wr_beam+:64];
+
+  assign wr_done = (wr_state == ST_IDLE) && !wr_start;
+  assign wr_writing = (wr_state == ST_WRITE) || (wr_state == ST_META) || (wr_state == ST_NEXT);
+
+endmodule
