@@ -120,7 +120,11 @@ Timing of the internal signals:
   with ``sol_wb_meta`` the scale ({SH, E} in ``sol_wb_wdata[11:0]``) and the TTD
   (``sol_wb_ttd``). The solver never writes while ``wb_sol_hold`` of that beam is
   high. ``sol_wb_done[b]`` pulses once the result of beam b is complete. The weight
-  bank drops writes and done pulses for a beam that is not adaptive.
+  bank takes writes and done pulses for a beam only while it is adaptive and has an
+  automatic swap pending from the last window end.
+* ``wb_swap_evt`` and ``wb_late_evt`` pulse in cycle c + 2 for a swap beat on the
+  ports in cycle c. ``wb_shadow_busy`` and ``wb_sol_hold`` are high in cycles
+  c + 2 to c + 8.
 * ``reg_run`` is the RUN bit. ``reg_single`` and ``reg_abort`` are one-cycle pulses.
   ``reg_single`` is not pulsed while RUN is high or ``sol_busy`` is high.
   ``reg_abort`` also pulses when RUN is cleared.

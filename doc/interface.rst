@@ -208,6 +208,7 @@ the index (0 or 1) of the bank that formed the sample.
 A disabled beam (BEAM_CTRL.ENABLE low) drives ``tvalid`` low for every beat whose
 enable was low when it was on the lane ports. Its delay lines and banks go on
 working, so enabling it later gives correct output from the first valid beat.
+Arms and swaps of a disabled beam act on its valid beats as if it were enabled.
 
 Weight banks and swaps
 ----------------------
@@ -245,10 +246,11 @@ An adaptive beam swaps when the adaptive engine has written a complete result
 (solved weights or the quiescent fallback) into its shadow. The scheduled point is
 SWAP_OFFSET positions (0 to 28,800) after the position of the window's last
 snapshot (lane 0 of the window-end beat). It is counted in valid samples from the
-window end, so a counter preset does not move it. If the result is complete when
-that sample reaches the first stage, the swap takes effect exactly there (lane 1
-if the offset is odd). Otherwise it takes effect at lane 0 of the first valid beat
-that reaches the first stage after the result is complete, and BEAMb_LATE is set.
+window end, so a counter preset does not move it. If the last shadow write of the
+result completes in or before the cycle in which that sample's beat is on the
+ports, the swap takes effect exactly there (lane 1 if the offset is odd).
+Otherwise it takes effect at lane 0 of the first valid beat on the ports in the
+cycle of that write or later, and BEAMb_LATE is set.
 
 Ownership of the shadow
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,8 +271,8 @@ Ownership of the shadow
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
   the ports in cycle c, a shadow write that completes in cycle c + 1 or earlier
-  lands in the bank that goes live, and a later one lands in the new shadow no
-  earlier than cycle c + 9.
+  lands in the bank that goes live, and a later one is held and completes no
+  earlier than cycle c + 9. SHADOW_BUSY is high in cycles c + 2 to c + 8.
 * The live bank can never be written. LIVE_W, LIVE_SCALE and LIVE_TTD read it.
 
 Adaptive engine
@@ -289,7 +291,8 @@ itself.
   snapshot periods (270 to 1023, reset value 563), counted from the previous start
   beat in valid beats.
 * Writing ENGINE_CTRL.SINGLE while RUN is low starts one window in the same way.
-  It is ignored while RUN is high or a window or solve is in flight.
+  It is ignored while RUN is high or a window or solve is in flight, and in a
+  write that sets ABORT or writes RUN.
 * A window cannot start before the read-out of the previous one has finished. If
   that would happen, the start moves to the first valid beat after the read-out
   and INT_STATUS.WINDOW_LATE is set. With the documented interval range and a
@@ -334,8 +337,10 @@ waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
 commit takes effect, any write to that beam's pending configuration is refused with
 PSLVERR, so the committed set is exactly the one that stood at the request.
 
-A commit takes effect at once if the engine is idle (RUN low and no single window
-or solve in flight). Otherwise it takes effect at the next configuration point,
+If the engine is idle (RUN low and no single window or solve in flight), the
+commit starts at once and takes effect when its copy into the committed store has
+finished, within 260 cycles of the request, and COMMIT_BUSY stays set until then.
+A commit accepted in the cycle of a configuration point is taken by that point. Otherwise it takes effect at the next configuration point,
 which is the start of the constraint load for the next solve. That load starts
 when a window starts and the previous solve, including its bank writes, has ended,
 or when the previous solve ends if the window started earlier. A solve therefore
@@ -367,7 +372,8 @@ the 16-bit result.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
 the ports to the cycle in which the last shadow write of that solve completed. The
-schedule does not depend on the data, so the value is a constant of the design.
+schedule does not depend on the data, so for a given set of participating beams
+and no held shadow write the value is a constant of the design.
 
 Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
@@ -376,7 +382,10 @@ Faults and fallback
   value in it, is a shared fault. Every participating beam gets its committed
   quiescent set (weights, Eq, SH, TTD) written to its shadow in place of a
   solution, and the swap goes ahead as scheduled. SOLVE_STATUS gives the failing
-  pivot index, INT_STATUS.SOLVE_FAULT is set.
+  pivot index, INT_STATUS.SOLVE_FAULT is set. The cause field of every
+  participating beam reads 1 and BEAMb_FAULT stays clear. NONFINITE is set when a
+  value of the shared factorization is not finite, which includes the reciprocal
+  of a zero pivot.
 * A fault in beam b's own constraint solve, back substitution or normalization
   (a Gram pivot that is not positive, a non-finite value, or an exponent outside
   -32..31 or SH - E outside 0..47) falls back for beam b alone and sets
@@ -402,16 +411,22 @@ APB access
   access cycle.
 * CFG_C and CFG_QW sit in one-port RAM. Their accesses take at least one wait state,
   and more while the engine uses the RAM (at most 400 cycles, during a constraint
-  load or a commit copy).
+  load, a commit copy of 257 cycles, or the clear of the constraint RAMs in the
+  256 cycles after reset).
 * Shadow writes are held while the bank is still referenced (at most 9 wait states
   after a swap).
 * Writes need PPROT[0] high (privileged). An unprivileged write is refused with
-  PSLVERR. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
+  PSLVERR at once, with no wait state, on every address including CFG_C and
+  CFG_QW. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
 * PSTRB: registers and flop-backed windows update only the bytes whose strobe is
   set. Command registers (COUNTER_LO, ARM_LO, CFG_COMMIT, ENGINE_CTRL) and the RAM
   windows (CFG_C, CFG_QW) take a write only with PSTRB = 1111 and refuse any
-  other non-zero pattern with PSLVERR. A write with PSTRB = 0000 changes nothing
-  and is not an error.
+  other non-zero pattern with PSLVERR. A write with PSTRB = 0000 changes nothing.
+  It is refused only for an unmapped address, a read-only register, a shadow
+  that the host does not own, or PPROT[0] low.
+* The limits of WIN_INTERVAL, SWAP_OFFSET and CFG_K apply to the field value that
+  the write would leave after byte merging. Bits outside the field are ignored. A write to a read-only register or an unmapped address is
+  refused whatever its PSTRB.
 * PSLVERR is returned, and the access has no effect, for an unmapped address, a
   write to a read-only register, a refused ownership, a refused commit or arm, a
   pending-configuration write while COMMIT_BUSY, and every out-of-range value
@@ -469,8 +484,10 @@ Global block
      - COUNTER_LO
      - RW
      - 0
-     - read: counter [31:0], and latches [47:32] for COUNTER_HI. Write: loads
-       {COUNTER_HI holding register, value}; an odd value is refused
+     - read: counter [31:0], and latches [47:32] for COUNTER_HI. A read that
+       completes in cycle c returns the index that a valid beat on the lane ports
+       in cycle c - 1 takes or would take. Write: loads {COUNTER_HI holding
+       register, value}; an odd value is refused
    * - 0x01C
      - COUNTER_HI
      - RW
@@ -566,8 +583,8 @@ Beam b (0 or 1) at 0x1000 (b + 1).
      - BEAM_CTRL
      - RW
      - 0
-     - ENABLE [0], ADAPTIVE [1]. Setting ADAPTIVE is refused while the committed
-       TTD values are unequal
+     - ENABLE [0], ADAPTIVE [1]. Setting ADAPTIVE (0 to 1) is refused while the
+       committed TTD values are unequal
    * - +0x004
      - BEAM_STATUS
      - RO
@@ -578,7 +595,8 @@ Beam b (0 or 1) at 0x1000 (b + 1).
      - ARM_LO
      - RW
      - 0
-     - write arms {ARM_HI, value}; read gives the armed index [31:0]
+     - write arms {ARM_HI, value}; read gives bits [31:0] of the last accepted
+       arm, also after its swap
    * - +0x00C
      - ARM_HI
      - RW
@@ -721,7 +739,9 @@ Interrupts
      - WINDOW_LATE
      - a window start was deferred behind the read-out
 
-``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero. Writing 1 to a bit of
+A status bit is set no later than 24 cycles after the port event that causes it.
+BEAMb_DISCARD is set only when a result or an automatic swap was actually
+discarded. ``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero. Writing 1 to a bit of
 INT_STATUS clears it. If the event fires in the same cycle as the clearing write,
 the bit stays set.
 

@@ -1,0 +1,3 @@
+from .stream import StreamModel, parse_log, rne, sat16
+
+__all__ = ["StreamModel", "parse_log", "rne", "sat16"]

@@ -1,0 +1,936 @@
+from collections import Counter
+
+import numpy as np
+
+# SIZES AND TIMING
+NUM_ELEM = 16
+NUM_BEAM = 2
+NUM_DOF = 64
+LATENCY = 18
+CNT_MASK = (1 << 48) - 1
+HALF_RANGE = 1 << 47
+EVENT_WINDOW = 24  # clocks from a port event to its sticky status bit
+SWAP_WINDOW = 3  # clocks around a swap in which bank state reads are open
+SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
+COMMIT_WINDOW = 450  # a commit may keep COMMIT_BUSY this long
+
+# REGISTER MAP
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_ENGINE_CTRL = 0x008
+REG_ENGINE_STATUS = 0x00C
+REG_INT_STATUS = 0x010
+REG_INT_ENABLE = 0x014
+REG_COUNTER_LO = 0x018
+REG_COUNTER_HI = 0x01C
+REG_ELEM_SAT = 0x020
+REG_WIN_INTERVAL = 0x024
+REG_SWAP_OFFSET = 0x028
+REG_LOADING = 0x02C
+REG_WIN_END_LO = 0x030
+REG_WIN_END_HI = 0x034
+REG_SOLVE_STATUS = 0x038
+REG_SOLVE_CYCLES = 0x03C
+ELEM_BASE = 0x100
+ELEM_STRIDE = 8
+BEAM_BASE = 0x1000
+
+B_CTRL = 0x000
+B_STATUS = 0x004
+B_ARM_LO = 0x008
+B_ARM_HI = 0x00C
+B_SHADOW_SCALE = 0x010
+B_SHADOW_TTD_LO = 0x014
+B_SHADOW_TTD_HI = 0x018
+B_LIVE_SCALE = 0x020
+B_LIVE_TTD_LO = 0x024
+B_LIVE_TTD_HI = 0x028
+B_CFG_COMMIT = 0x030
+B_CFG_K = 0x034
+B_CFG_SCALE = 0x038
+B_CFG_TTD_LO = 0x03C
+B_CFG_TTD_HI = 0x040
+B_CFG_F = 0x050
+B_SHADOW_W = 0x100
+B_LIVE_W = 0x200
+B_CFG_QW = 0x300
+B_CFG_C = 0x400
+
+ID_VALUE = 0x41594246
+VERSION_VALUE = 0x00010000
+SCALE_MASK = 0x3F3F
+
+# INTERRUPT BITS
+INT_LANE_MISMATCH = 0
+INT_ELEM_SAT = 1
+INT_OVERFLOW = (2, 3)
+INT_SWAP = (4, 5)
+INT_LATE = (6, 7)
+INT_DISCARD = (13, 14)
+INT_ARM_CANCEL = (15, 16)
+INT_COMMIT = (17, 18)
+INT_W = 21
+ENGINE_BITS = (8, 9, 10, 11, 12, 19, 20)
+
+# COVER POINTS
+COVER_POINTS = (
+    "swap_even", "swap_odd", "swap_late", "swap_disabled_beam", "rearm_pending",
+    "arm_in_swap_cycle", "preset_while_armed", "counter_wrap", "align_63", "ttd_15",
+    "shift_below_0", "shift_above_47", "ingest_sat", "output_sat", "gap", "partial_beat",
+    "reset_in_traffic", "access_first_cycle", "beat_first_cycle", "shadow_write_going_live",
+    "shadow_write_held", "shadow_write_refused", "arm_refused", "arm_cancel", "commit_refused",
+    "commit_accepted", "enable_mid_stream", "partial_strobe", "unprivileged_write",
+    "status_clear",
+)
+
+
+# ARITHMETIC
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+def rne(value, shift):
+    """Divide by 2**shift, rounding to nearest with ties to even."""
+    if shift == 0:
+        return value
+    quotient = value >> shift
+    rest = value - (quotient << shift)
+    half = 1 << (shift - 1)
+    if rest > half or (rest == half and quotient & 1):
+        quotient += 1
+    return quotient
+
+
+def s16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def s6(value):
+    value &= 0x3F
+    return value - 0x40 if value & 0x20 else value
+
+
+def strobe_mask(strb):
+    mask = 0
+    for byte in range(4):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+# LOG
+class Log:
+    def __init__(self):
+        self.test = "?"
+        self.seed = 0
+        self.rst = {}
+        self.lanes = {}
+        self.apb = {}
+        self.outs = ({}, {})
+        self.measured = []
+        self.errors = []
+        self.end = None
+
+
+def parse_log(path):
+    log = Log()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            field = line.split()
+            if not field:
+                continue
+            try:
+                kind = field[0]
+                if kind == "T":
+                    log.test = field[1]
+                    log.seed = int(field[2])
+                elif kind == "S":
+                    log.rst[int(field[1])] = int(field[2])
+                elif kind == "L":
+                    log.lanes[int(field[1])] = (int(field[2], 16), int(field[3], 16))
+                elif kind == "A":
+                    cycle = int(field[1])
+                    if cycle in log.apb:
+                        log.errors.append(f"line {number}: two APB completions in cycle {cycle}")
+                    log.apb[cycle] = {
+                        "setup": int(field[2]),
+                        "write": field[3] == "W",
+                        "addr": int(field[4], 16),
+                        "wdata": int(field[5], 16),
+                        "strb": int(field[6], 16),
+                        "prot": int(field[7], 16),
+                        "err": int(field[8]),
+                        "rdata": int(field[9], 16),
+                        "irq": int(field[10]),
+                    }
+                elif kind == "O":
+                    log.outs[int(field[2])][int(field[1])] = (int(field[3], 16), int(field[4], 16))
+                elif kind == "M":
+                    log.measured.append(" ".join(field[1:]))
+                elif kind == "X":
+                    log.errors.append(" ".join(field[1:]))
+                elif kind == "E":
+                    log.end = int(field[1])
+                else:
+                    log.errors.append(f"line {number}: unknown record {kind}")
+            except (IndexError, ValueError):
+                log.errors.append(f"line {number}: cannot parse '{line.strip()}'")
+    if log.end is None:
+        log.errors.append("log has no end record (run did not finish)")
+    return log
+
+
+# STICKY STATUS
+class Sticky:
+    """One sticky status bit whose set time is known to within EVENT_WINDOW."""
+
+    def __init__(self):
+        self.certain_from = None
+        self.last_event = None
+        self.open = False
+
+    def event(self, cycle):
+        if self.certain_from is None:
+            self.certain_from = cycle + EVENT_WINDOW
+        self.last_event = cycle
+
+    def clear(self, cycle):
+        recent = self.last_event is not None and cycle - self.last_event <= EVENT_WINDOW
+        self.certain_from = None
+        self.open = recent
+
+    def expect(self, cycle):
+        """Return 1, 0 or None (either value allowed)."""
+        if self.certain_from is not None and cycle >= self.certain_from:
+            return 1
+        if self.open or self.certain_from is not None:
+            return None
+        return 0
+
+
+class Bank:
+    def __init__(self):
+        self.weights = [0] * NUM_DOF
+        self.exponent = 0
+        self.shift = 0
+        self.ttd = [0] * NUM_ELEM
+
+    def scale_word(self):
+        return (self.exponent & 0x3F) | (self.shift & 0x3F) << 8
+
+    def ttd_word(self, high):
+        word = 0
+        for e in range(8):
+            word |= (self.ttd[8 * high + e] & 0xF) << (4 * e)
+        return word
+
+
+class BeamConfig:
+    def __init__(self):
+        self.k = 1
+        self.scale = 0
+        self.ttd = [0, 0]
+        self.f = [0] * 4
+        self.qw = [None] * NUM_DOF
+        self.c = [None] * 256
+
+    def copy(self):
+        other = BeamConfig()
+        other.k = self.k
+        other.scale = self.scale
+        other.ttd = list(self.ttd)
+        other.f = list(self.f)
+        other.qw = list(self.qw)
+        other.c = list(self.c)
+        return other
+
+    def ttd_equal(self):
+        first = self.ttd[0] & 0xF
+        return all((word >> (4 * e)) & 0xF == first for word in self.ttd for e in range(8))
+
+
+class Beam:
+    def __init__(self):
+        self.enable = 0
+        self.adaptive = 0
+        self.arm_hi = 0
+        self.arm_read = 0
+        self.armed = False
+        self.arm_index = 0
+        self.banks = [Bank(), Bank()]
+        self.live = 0
+        self.swaps = []
+        self.pending = BeamConfig()
+        self.committed = BeamConfig()
+        self.commit_cycle = None
+        self.arm_cycle = None
+
+
+# MODEL
+class StreamModel:
+    def __init__(self, log):
+        self.log = log
+        self.passed = 0
+        self.failed = 0
+        self.cases = []
+        self.notes = []
+        self.figures = {}
+        self.unchecked = 0
+        self.cover = Counter()
+        self.reset_state()
+
+    def reset_state(self):
+        self.cal = [0x00004000] * NUM_ELEM
+        self.align = [0] * NUM_ELEM
+        self.int_enable = 0
+        self.status = [Sticky() for _ in range(INT_W)]
+        self.elem_sat = [Sticky() for _ in range(NUM_ELEM)]
+        self.counter = 0
+        self.counter_hold = 0
+        self.counter_latch = 0
+        self.counter_history = []
+        self.win_interval = 563
+        self.swap_offset = 28800
+        self.loading = 0
+        self.run = 0
+        self.engine_used = False
+        self.beams = [Beam(), Beam()]
+        self.position = 0
+        self.raw = [[] for _ in range(NUM_ELEM)]
+        self.aligned = [[] for _ in range(NUM_ELEM)]
+        self.flight = []
+
+    # RESULTS
+    def check(self, ok, case):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            if len(self.cases) < 12:
+                self.cases.append(case)
+
+    def figure(self, key, value):
+        self.figures.setdefault(key, []).append(value)
+
+    # RESET
+    def reset_cycles(self):
+        """Cycles in reset: rst_n low in the cycle or in one of the two before."""
+        rst = self.log.rst
+        value = rst.get(0, 0)
+        history = []
+        in_reset = {}
+        for cycle in range(self.log.end + 1):
+            value = rst.get(cycle, value)
+            history.append(value)
+            in_reset[cycle] = not (value and cycle >= 2 and history[cycle - 1] and history[cycle - 2])
+        return in_reset
+
+    # INGEST
+    def calibrate(self, element, i_in, q_in):
+        word = self.cal[element]
+        cal_i = s16(word)
+        cal_q = s16(word >> 16)
+        real = i_in * cal_i - q_in * cal_q
+        imag = i_in * cal_q + q_in * cal_i
+        real_r = rne(real, 14)
+        imag_r = rne(imag, 14)
+        saturated = sat16(real_r) != real_r or sat16(imag_r) != imag_r
+        return (sat16(real_r), sat16(imag_r)), saturated
+
+    def take_beat(self, cycle, data):
+        position = self.position
+        sat_any = False
+        for e in range(NUM_ELEM):
+            word = data >> (64 * e)
+            for lane in range(2):
+                i_in = s16(word >> (32 * lane))
+                q_in = s16(word >> (32 * lane + 16))
+                sample, saturated = self.calibrate(e, i_in, q_in)
+                if saturated:
+                    self.elem_sat[e].event(cycle)
+                    sat_any = True
+                    self.cover["ingest_sat"] += 1
+                self.raw[e].append(sample)
+            if self.align[e] == 63:
+                self.cover["align_63"] += 1
+            for lane in range(2):
+                source = position + lane - self.align[e]
+                self.aligned[e].append(self.raw[e][source] if source >= 0 else (0, 0))
+        if sat_any:
+            self.status[INT_ELEM_SAT].event(cycle)
+
+        # bank tags and swaps
+        index = self.counter
+        tags = []
+        enables = []
+        for b, beam in enumerate(self.beams):
+            lane_tags = [beam.live, beam.live]
+            if beam.armed and not beam.adaptive:
+                for lane in range(2):
+                    sample = (index + lane) & CNT_MASK
+                    if (sample - beam.arm_index) & CNT_MASK < HALF_RANGE:
+                        beam.live ^= 1
+                        for later in range(lane, 2):
+                            lane_tags[later] = beam.live
+                        beam.armed = False
+                        beam.swaps.append(cycle)
+                        self.status[INT_SWAP[b]].event(cycle)
+                        late = sample != beam.arm_index
+                        if late:
+                            self.status[INT_LATE[b]].event(cycle)
+                            self.cover["swap_late"] += 1
+                        else:
+                            self.cover["swap_odd" if sample & 1 else "swap_even"] += 1
+                        if not beam.enable:
+                            self.cover["swap_disabled_beam"] += 1
+                        self.figure(f"beam{b}_swap", f"{sample}@{cycle}{'(late)' if late else ''}")
+                        break
+            tags.append(lane_tags)
+            enables.append(beam.enable)
+        self.flight.append({"cycle": cycle, "position": position, "index": index,
+                            "tags": tags, "enables": enables})
+        self.position += 2
+        if self.counter + 2 > CNT_MASK:
+            self.cover["counter_wrap"] += 1
+        self.counter = (self.counter + 2) & CNT_MASK
+
+    # COMBINER
+    def form(self, beat):
+        results = []
+        for b, beam in enumerate(self.beams):
+            if not beat["enables"][b]:
+                results.append(None)
+                continue
+            samples = []
+            for lane in range(2):
+                bank = beam.banks[beat["tags"][b][lane]]
+                p = beat["position"] + lane
+                x_re = np.zeros(NUM_DOF, dtype=np.int64)
+                x_im = np.zeros(NUM_DOF, dtype=np.int64)
+                for e in range(NUM_ELEM):
+                    line = self.aligned[e]
+                    for k in range(4):
+                        q = p - bank.ttd[e] - k
+                        if q >= 0:
+                            x_re[4 * e + k], x_im[4 * e + k] = line[q]
+                w_re = np.array([s16(w) for w in bank.weights], dtype=np.int64)
+                w_im = np.array([s16(w >> 16) for w in bank.weights], dtype=np.int64)
+                acc_re = int(np.dot(w_re, x_re) + np.dot(w_im, x_im))
+                acc_im = int(np.dot(w_re, x_im) - np.dot(w_im, x_re))
+                if max(bank.ttd) == 15:
+                    self.cover["ttd_15"] += 1
+                raw_shift = bank.shift - s6(bank.exponent)
+                if raw_shift < 0:
+                    self.cover["shift_below_0"] += 1
+                if raw_shift > 47:
+                    self.cover["shift_above_47"] += 1
+                shift = min(47, max(0, raw_shift))
+                y_re = rne(acc_re, shift)
+                y_im = rne(acc_im, shift)
+                sat = sat16(y_re) != y_re or sat16(y_im) != y_im
+                samples.append((sat16(y_re), sat16(y_im), sat, beat["tags"][b][lane]))
+            tdata = 0
+            tuser = 0
+            for lane, (y_re, y_im, sat, tag) in enumerate(samples):
+                tdata |= (y_re & 0xFFFF) << (32 * lane) | (y_im & 0xFFFF) << (32 * lane + 16)
+                tuser |= (int(sat) | tag << 1) << (2 * lane)
+                if sat:
+                    self.status[INT_OVERFLOW[b]].event(beat["cycle"] + LATENCY)
+                    self.cover["output_sat"] += 1
+            results.append((tdata, tuser))
+        beat["out"] = results
+
+    # REGISTERS
+    def decode(self, addr):
+        """Return (kind, beam or element, offset) for a word address."""
+        addr &= 0xFFFC
+        if addr < 0x40:
+            return "global", None, addr
+        if ELEM_BASE <= addr < ELEM_BASE + NUM_ELEM * ELEM_STRIDE:
+            return "elem", (addr - ELEM_BASE) // ELEM_STRIDE, (addr - ELEM_BASE) % ELEM_STRIDE
+        if BEAM_BASE <= addr < BEAM_BASE * 3:
+            beam = addr // BEAM_BASE - 1
+            offset = addr % BEAM_BASE
+            mapped = (offset <= 0x018 or 0x020 <= offset <= 0x028 or 0x030 <= offset <= 0x040
+                      or 0x050 <= offset <= 0x05C or 0x100 <= offset <= 0x7FC)
+            if mapped:
+                return "beam", beam, offset
+        return None, None, addr
+
+    def swap_near(self, beam, cycle):
+        return any(cycle - SWAP_WINDOW <= c <= cycle for c in beam.swaps[-4:])
+
+    def int_expect(self, cycle):
+        value = 0
+        open_mask = 0
+        for bit, sticky in enumerate(self.status):
+            expect = sticky.expect(cycle)
+            if self.engine_used and bit in ENGINE_BITS:
+                expect = None
+            if expect is None:
+                open_mask |= 1 << bit
+            elif expect:
+                value |= 1 << bit
+        return value, open_mask
+
+    def read(self, cycle, addr):
+        """Return (err, value, open_mask, note) for a read; open bits are not compared."""
+        kind, unit, offset = self.decode(addr)
+        if kind is None:
+            return 1, 0, 0, None
+        if kind == "elem":
+            return 0, self.cal[unit] if offset == 0 else self.align[unit], 0, None
+        if kind == "global":
+            if offset == REG_ID:
+                return 0, ID_VALUE, 0, None
+            if offset == REG_VERSION:
+                return 0, VERSION_VALUE, 0, None
+            if offset == REG_ENGINE_CTRL:
+                return 0, self.run, 0, None
+            if offset in (REG_ENGINE_STATUS, REG_WIN_END_LO, REG_WIN_END_HI,
+                          REG_SOLVE_STATUS, REG_SOLVE_CYCLES):
+                if self.engine_used:
+                    return 0, 0, 0xFFFFFFFF, "engine register"
+                return 0, 0, 0, None
+            if offset == REG_INT_STATUS:
+                value, open_mask = self.int_expect(cycle)
+                return 0, value, open_mask, None
+            if offset == REG_INT_ENABLE:
+                return 0, self.int_enable, 0, None
+            if offset == REG_COUNTER_LO:
+                return 0, None, 0, "counter"
+            if offset == REG_COUNTER_HI:
+                return 0, self.counter_latch, 0, None
+            if offset == REG_ELEM_SAT:
+                value = 0
+                open_mask = 0
+                for e, sticky in enumerate(self.elem_sat):
+                    expect = sticky.expect(cycle)
+                    if expect is None:
+                        open_mask |= 1 << e
+                    elif expect:
+                        value |= 1 << e
+                return 0, value, open_mask, None
+            if offset == REG_WIN_INTERVAL:
+                return 0, self.win_interval, 0, None
+            if offset == REG_SWAP_OFFSET:
+                return 0, self.swap_offset, 0, None
+            if offset == REG_LOADING:
+                return 0, self.loading, 0, None
+            return 1, 0, 0, None
+        beam = self.beams[unit]
+        near = self.swap_near(beam, cycle)
+        bank_open = 0xFFFFFFFF if near else 0
+        live = beam.banks[beam.live]
+        shadow = beam.banks[1 - beam.live]
+        if offset == B_CTRL:
+            return 0, beam.enable | beam.adaptive << 1, 0, None
+        if offset == B_STATUS:
+            value = beam.live | int(beam.armed) << 1 | int(not beam.adaptive) << 4
+            open_mask = 0
+            if near:
+                open_mask |= 0x3
+            if beam.arm_cycle is not None and cycle - beam.arm_cycle <= SWAP_WINDOW:
+                open_mask |= 0x2
+            if any(c <= cycle <= c + SHADOW_HOLD + 1 for c in beam.swaps[-4:]):
+                open_mask |= 0x20
+            if beam.commit_cycle is not None:
+                open_mask |= 0x8
+            if self.engine_used:
+                open_mask |= 0x4
+            return 0, value, open_mask, None
+        if offset == B_ARM_LO:
+            return 0, beam.arm_read, 0, None
+        if offset == B_ARM_HI:
+            return 0, beam.arm_hi, 0, None
+        if offset == B_SHADOW_SCALE:
+            return 0, shadow.scale_word(), bank_open, None
+        if offset in (B_SHADOW_TTD_LO, B_SHADOW_TTD_HI):
+            return 0, shadow.ttd_word(offset == B_SHADOW_TTD_HI), bank_open, None
+        if offset == B_LIVE_SCALE:
+            return 0, live.scale_word(), bank_open, None
+        if offset in (B_LIVE_TTD_LO, B_LIVE_TTD_HI):
+            return 0, live.ttd_word(offset == B_LIVE_TTD_HI), bank_open, None
+        if B_SHADOW_W <= offset < B_LIVE_W:
+            return 0, shadow.weights[(offset - B_SHADOW_W) // 4], bank_open, None
+        if B_LIVE_W <= offset < B_CFG_QW:
+            return 0, live.weights[(offset - B_LIVE_W) // 4], bank_open, None
+        if offset == B_CFG_COMMIT:
+            return 0, 0, 0, None
+        if offset == B_CFG_K:
+            return 0, beam.pending.k, 0, None
+        if offset == B_CFG_SCALE:
+            return 0, beam.pending.scale, 0, None
+        if offset in (B_CFG_TTD_LO, B_CFG_TTD_HI):
+            return 0, beam.pending.ttd[offset == B_CFG_TTD_HI], 0, None
+        if B_CFG_F <= offset < B_CFG_F + 16:
+            return 0, beam.pending.f[(offset - B_CFG_F) // 4], 0, None
+        if B_CFG_QW <= offset < B_CFG_C:
+            value = beam.pending.qw[(offset - B_CFG_QW) // 4]
+        else:
+            value = beam.pending.c[(offset - B_CFG_C) // 4]
+        if value is None:
+            return 0, 0, 0xFFFFFFFF, "unwritten RAM word"
+        return 0, value, 0, None
+
+    def shadow_target(self, beam, cycle):
+        """Bank that a shadow write completing in this cycle lands in."""
+        if beam.swaps and beam.swaps[-1] == cycle - 1:
+            return beam.live
+        return 1 - beam.live
+
+    def write(self, cycle, addr, data, strb, prot):
+        """Apply a write and return (err, open) where open means err is not compared."""
+        kind, unit, offset = self.decode(addr)
+        if not prot & 1:
+            self.cover["unprivileged_write"] += 1
+        if strb not in (0, 0xF):
+            self.cover["partial_strobe"] += 1
+        if kind is None or not prot & 1:
+            return 1, False
+        mask = strobe_mask(strb)
+        full = strb == 0xF
+
+        def merge(old, field_mask=0xFFFFFFFF):
+            return ((old & ~mask) | (data & mask)) & field_mask
+
+        if kind == "elem":
+            if offset == 0:
+                self.cal[unit] = merge(self.cal[unit])
+            else:
+                self.align[unit] = merge(self.align[unit], 0x3F)
+            return 0, False
+        if kind == "global":
+            if offset in (REG_ID, REG_VERSION, REG_ENGINE_STATUS, REG_WIN_END_LO, REG_WIN_END_HI,
+                          REG_SOLVE_STATUS, REG_SOLVE_CYCLES):
+                return 1, False
+            if offset in (REG_ENGINE_CTRL, REG_COUNTER_LO):
+                if strb == 0:
+                    return 0, False
+                if not full:
+                    return 1, False
+                if offset == REG_COUNTER_LO:
+                    if data & 1:
+                        return 1, False
+                    self.counter = (self.counter_hold << 32 | data) & CNT_MASK
+                    if any(beam.armed for beam in self.beams):
+                        self.cover["preset_while_armed"] += 1
+                    return 0, False
+                self.run = data & 1
+                if data & 0x7:
+                    self.engine_used = True
+                return 0, False
+            if offset == REG_INT_STATUS:
+                if data & mask:
+                    self.cover["status_clear"] += 1
+                for bit in range(INT_W):
+                    if (data & mask) >> bit & 1:
+                        self.status[bit].clear(cycle)
+                return 0, False
+            if offset == REG_ELEM_SAT:
+                for e in range(NUM_ELEM):
+                    if (data & mask) >> e & 1:
+                        self.elem_sat[e].clear(cycle)
+                return 0, False
+            if offset == REG_INT_ENABLE:
+                self.int_enable = merge(self.int_enable, (1 << INT_W) - 1)
+                return 0, False
+            if offset == REG_COUNTER_HI:
+                self.counter_hold = merge(self.counter_hold, 0xFFFF)
+                return 0, False
+            if offset == REG_WIN_INTERVAL:
+                value = merge(self.win_interval, 0x3FF)
+                if value < 270:
+                    return 1, False
+                self.win_interval = value
+                return 0, False
+            if offset == REG_SWAP_OFFSET:
+                value = merge(self.swap_offset, 0x7FFF)
+                if value > 28800:
+                    return 1, False
+                self.swap_offset = value
+                return 0, False
+            if offset == REG_LOADING:
+                self.loading = merge(self.loading)
+                return 0, False
+            return 1, False
+
+        b = unit
+        beam = self.beams[b]
+        if offset in (B_STATUS, B_LIVE_SCALE, B_LIVE_TTD_LO, B_LIVE_TTD_HI) or \
+                B_LIVE_W <= offset < B_CFG_QW:
+            return 1, False
+        if offset == B_CTRL:
+            value = merge(beam.enable | beam.adaptive << 1, 0x3)
+            adaptive = value >> 1 & 1
+            if adaptive and not beam.adaptive and not beam.committed.ttd_equal():
+                return 1, False
+            if adaptive and not beam.adaptive and beam.armed:
+                beam.armed = False
+                self.status[INT_ARM_CANCEL[b]].event(cycle)
+                self.cover["arm_cancel"] += 1
+            if (value & 1) != beam.enable and self.position > 0:
+                self.cover["enable_mid_stream"] += 1
+            beam.enable = value & 1
+            beam.adaptive = adaptive
+            return 0, False
+        if offset == B_ARM_HI:
+            beam.arm_hi = merge(beam.arm_hi, 0xFFFF)
+            return 0, False
+        if offset == B_ARM_LO:
+            if strb == 0:
+                return 0, False
+            if beam.adaptive:
+                self.cover["arm_refused"] += 1
+            if not full or beam.adaptive:
+                return 1, False
+            if beam.armed:
+                self.cover["rearm_pending"] += 1
+            if beam.swaps and beam.swaps[-1] == cycle - 1:
+                self.cover["arm_in_swap_cycle"] += 1
+            beam.arm_index = (beam.arm_hi << 32 | data) & CNT_MASK
+            beam.arm_read = data
+            beam.armed = True
+            beam.arm_cycle = cycle
+            return 0, False
+        if offset in (B_SHADOW_SCALE, B_SHADOW_TTD_LO, B_SHADOW_TTD_HI) or \
+                B_SHADOW_W <= offset < B_LIVE_W:
+            if beam.adaptive:
+                self.cover["shadow_write_refused"] += 1
+                return 1, False
+            if strb == 0:
+                return 0, False
+            if beam.swaps and beam.swaps[-1] == cycle - 1:
+                self.cover["shadow_write_going_live"] += 1
+            if beam.swaps and beam.swaps[-1] + SHADOW_HOLD == cycle:
+                self.cover["shadow_write_held"] += 1
+            early = [c for c in beam.swaps[-4:] if c + 2 <= cycle < c + SHADOW_HOLD]
+            self.check(not early, f"beam {b} shadow write at 0x{addr:04x} completed in cycle "
+                       f"{cycle}, before cycle {early[0] + SHADOW_HOLD if early else 0} "
+                       f"(swap beat in cycle {early[0] if early else 0})")
+            bank = beam.banks[self.shadow_target(beam, cycle)]
+            if offset == B_SHADOW_SCALE:
+                value = merge(bank.scale_word(), SCALE_MASK)
+                bank.exponent = value & 0x3F
+                bank.shift = value >> 8 & 0x3F
+            elif offset in (B_SHADOW_TTD_LO, B_SHADOW_TTD_HI):
+                high = offset == B_SHADOW_TTD_HI
+                value = merge(bank.ttd_word(high))
+                for e in range(8):
+                    bank.ttd[8 * high + e] = value >> (4 * e) & 0xF
+            else:
+                i = (offset - B_SHADOW_W) // 4
+                bank.weights[i] = merge(bank.weights[i])
+            return 0, False
+
+        # pending configuration
+        busy_open = beam.commit_cycle is not None
+        if offset == B_CFG_COMMIT:
+            if strb == 0:
+                return 0, False
+            if not full:
+                return 1, False
+            if not data & 1:
+                return 0, busy_open
+            if not beam.pending.ttd_equal():
+                self.cover["commit_refused"] += 1
+                return 1, busy_open
+            self.cover["commit_accepted"] += 1
+            if busy_open or self.engine_used:
+                # the commit point is not modelled while the engine runs
+                beam.commit_cycle = cycle
+                return 0, True
+            beam.committed = beam.pending.copy()
+            beam.commit_cycle = cycle
+            self.status[INT_COMMIT[b]].event(cycle)
+            return 0, False
+        ram = offset >= B_CFG_QW
+        if ram:
+            if strb == 0:
+                return 0, busy_open
+            if not full:
+                return 1, busy_open
+        pending = beam.pending
+        if offset == B_CFG_K:
+            value = merge(pending.k, 0x7)
+            if not 1 <= value <= 4:
+                return 1, busy_open
+            pending.k = value
+        elif offset == B_CFG_SCALE:
+            pending.scale = merge(pending.scale, SCALE_MASK)
+        elif offset in (B_CFG_TTD_LO, B_CFG_TTD_HI):
+            high = offset == B_CFG_TTD_HI
+            pending.ttd[high] = merge(pending.ttd[high])
+        elif B_CFG_F <= offset < B_CFG_F + 16:
+            j = (offset - B_CFG_F) // 4
+            pending.f[j] = merge(pending.f[j])
+        elif B_CFG_QW <= offset < B_CFG_C:
+            pending.qw[(offset - B_CFG_QW) // 4] = data
+        else:
+            pending.c[(offset - B_CFG_C) // 4] = data
+        return 0, busy_open
+
+    def observe_read(self, addr, rdata):
+        """Close an open commit once the host has seen it finish."""
+        kind, unit, offset = self.decode(addr)
+        if kind == "beam" and offset == B_STATUS and not rdata >> 3 & 1:
+            beam = self.beams[unit]
+            if beam.commit_cycle is not None:
+                if self.engine_used:
+                    beam.committed = beam.pending.copy()
+                beam.commit_cycle = None
+
+    def apb(self, cycle, access):
+        addr = access["addr"]
+        self.figure("apb_wait", cycle - access["setup"] - 1)
+        irq_value, irq_open = self.int_expect(cycle)
+        irq_expect = int(bool(irq_value & self.int_enable))
+        irq_open = bool(irq_open & self.int_enable & ~irq_value) and not irq_expect
+        self.check(irq_open or access["irq"] == irq_expect,
+                   f"irq in cycle {cycle}: expected {irq_expect}, seen {access['irq']}")
+        if access["write"]:
+            err, err_open = self.write(cycle, addr, access["wdata"], access["strb"], access["prot"])
+            self.check(err_open or access["err"] == err,
+                       f"write 0x{addr:04x} = 0x{access['wdata']:08x} strb {access['strb']:x} "
+                       f"prot {access['prot']} in cycle {cycle}: expected pslverr {err}, "
+                       f"seen {access['err']}")
+            return
+        err, value, open_mask, note = self.read(cycle, addr)
+        seen = access["rdata"]
+        if note == "counter":
+            choices = self.counter_history[-4:]
+            match = [d for d, v in enumerate(reversed(choices)) if v & 0xFFFFFFFF == seen]
+            self.check(access["err"] == 0 and bool(match),
+                       f"read COUNTER_LO in cycle {cycle}: expected one of "
+                       f"{[hex(v & 0xFFFFFFFF) for v in choices]}, seen 0x{seen:08x}")
+            if match:
+                self.figure("counter_read_lag", match[0])
+                self.counter_latch = choices[-1 - match[0]] >> 32
+            return
+        if open_mask == 0xFFFFFFFF and note:
+            self.unchecked += 1
+            self.check(access["err"] == err,
+                       f"read 0x{addr:04x} in cycle {cycle}: expected pslverr {err}, "
+                       f"seen {access['err']}")
+            return
+        if err:
+            value = 0
+        ok = access["err"] == err and (seen & ~open_mask) == (value & ~open_mask)
+        self.check(ok, f"read 0x{addr:04x} in cycle {cycle}: expected pslverr {err} data "
+                   f"0x{value:08x} (open bits 0x{open_mask:08x}), seen pslverr {access['err']} "
+                   f"data 0x{seen:08x}")
+        if ok:
+            self.observe_read(addr, seen)
+
+    # RUN
+    def run_log(self):
+        log = self.log
+        for message in log.errors:
+            self.check(False, f"testbench: {message}")
+        if log.end is None:
+            return
+        in_reset = self.reset_cycles()
+        expected = ([], [])
+        pending = []
+        was_reset = True
+        resets = 0
+        for cycle in range(log.end + 1):
+            if in_reset[cycle]:
+                if not was_reset:
+                    resets += 1
+                was_reset = True
+                if cycle in log.apb:
+                    self.check(False, f"APB access completed in cycle {cycle} while in reset")
+                if self.flight or pending or any(e[0] + LATENCY >= cycle for b in range(NUM_BEAM)
+                                                 for e in expected[b]):
+                    self.cover["reset_in_traffic"] += 1
+                pending = []
+                self.reset_state()
+                for b in range(NUM_BEAM):
+                    expected[b][:] = [e for e in expected[b] if e[0] + LATENCY < cycle]
+                self.counter_history.append(self.counter)
+                continue
+            if was_reset:
+                self.figure("reset_release", cycle)
+                was_reset = False
+                if cycle in log.apb:
+                    self.cover["access_first_cycle"] += 1
+                if log.lanes.get(cycle, (0, 0))[0] == 0xFFFF:
+                    self.cover["beat_first_cycle"] += 1
+            self.counter_history.append(self.counter)
+            if cycle in log.apb:
+                self.apb(cycle, log.apb[cycle])
+            for beat in pending:
+                self.form(beat)
+                for b in range(NUM_BEAM):
+                    if beat["out"][b] is not None:
+                        expected[b].append((beat["cycle"], beat))
+            pending = []
+            if cycle in log.lanes:
+                valid, data = log.lanes[cycle]
+                if valid == 0xFFFF:
+                    self.take_beat(cycle, data)
+                    pending = self.flight
+                    self.flight = []
+                elif valid:
+                    self.status[INT_LANE_MISMATCH].event(cycle)
+                    self.cover["partial_beat"] += 1
+            elif self.position > 0:
+                self.cover["gap"] += 1
+        self.figure("resets", resets)
+        for b in range(NUM_BEAM):
+            self.compare_beam(b, [e for e in expected[b] if e[0] + LATENCY <= log.end])
+
+    def compare_beam(self, b, expected):
+        seen = self.log.outs[b]
+        wanted = {}
+        for cycle, beat in expected:
+            wanted[cycle + LATENCY] = beat
+            if cycle + LATENCY not in seen:
+                self.check(False, f"beam {b}: no output in cycle {cycle + LATENCY} for the beat "
+                           f"from cycle {cycle} (positions {beat['position']}, "
+                           f"{beat['position'] + 1})")
+                continue
+            tdata, tuser = seen[cycle + LATENCY]
+            ok = (tdata, tuser) == beat["out"][b]
+            self.check(ok, self.output_case(b, beat, cycle + LATENCY, tdata, tuser))
+        extra = sorted(c for c in seen if c not in wanted)
+        for cycle in extra:
+            self.check(False, f"beam {b}: output in cycle {cycle} that no beat explains")
+
+        # measured latency pairs the n-th expected beat with the n-th output
+        latencies = {}
+        for (cycle, _), out_cycle in zip(expected, sorted(seen)):
+            latency = out_cycle - cycle
+            latencies[latency] = latencies.get(latency, 0) + 1
+        self.figure(f"beam{b}_beats", len(seen))
+        self.figure(f"beam{b}_latency", ",".join(f"{k}x{v}" for k, v in sorted(latencies.items())))
+
+    def output_case(self, b, beat, out_cycle, tdata, tuser):
+        exp_tdata, exp_tuser = beat["out"][b]
+        bank = self.beams[b].banks
+        return (f"beam {b} beat from cycle {beat['cycle']} (positions {beat['position']}, "
+                f"{beat['position'] + 1}, index {beat['index']}, tags {beat['tags'][b]}) seen in "
+                f"cycle {out_cycle}: expected tdata {exp_tdata:016x} tuser {exp_tuser:x} in cycle "
+                f"{beat['cycle'] + LATENCY}, seen tdata {tdata:016x} tuser {tuser:x}"
+                f" [final shifts {bank[0].shift - s6(bank[0].exponent)}, "
+                f"{bank[1].shift - s6(bank[1].exponent)}]")
+
+    def summary(self):
+        lines = []
+        for key, values in self.figures.items():
+            if key == "apb_wait":
+                lines.append(f"apb wait states: max {max(values)}, accesses {len(values)}")
+            elif key == "counter_read_lag":
+                lines.append(f"counter read lag (clocks): {sorted(set(values))}")
+            elif key == "reset_release":
+                continue
+            else:
+                shown = values if len(values) <= 8 else values[:4] + ["..."] + values[-2:]
+                lines.append(f"{key}: {' '.join(str(v) for v in shown)}")
+        if self.unchecked:
+            lines.append(f"reads not modelled (response only): {self.unchecked}")
+        hit = [name for name in COVER_POINTS if self.cover[name]]
+        lines.append(f"cover points hit: {' '.join(hit) if hit else 'none'}")
+        return lines

@@ -1,0 +1,935 @@
+#!/usr/bin/env python3
+"""Check port logs of adaptive tests against the solver model and the LCMV reference."""
+
+import argparse
+import copy
+import os
+import sys
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
+from ayb_model.stream import StreamModel, parse_log, rne, s16, sat16  # noqa: E402
+
+LATENCY = 18
+ADAPT_LIMIT = 14400  # clocks from window end to weights live
+SINR_MARGIN_DB = 0.5
+CNT_MASK = (1 << 48) - 1
+HALF_RANGE = 1 << 47
+SNAP_PERIOD = 64
+WIN_SNAPS = 256
+STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not compared
+COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
+ABORT_WINDOW = 16
+
+# Test name to adaptive scenario
+TEST_CASES = {
+    "adapt_sinr1": "adapt_i1",
+    "adapt_sinr2": "adapt_i2",
+    "adapt_sinr3": "adapt_i3",
+    "adapt_time": "adapt_i3",
+    "adapt_kseq": "adapt_i3",
+    "adapt_commit_window": "adapt_i3",
+    "adapt_commit_rules": "adapt_i3",
+    "adapt_partial_update": "adapt_i3",
+    "adapt_preset": "adapt_i2",
+    "adapt_arm_cancel": "adapt_i2",
+    "adapt_swap_last": "adapt_i2",
+    "adapt_reconfig": "adapt_i3",
+    "adapt_dead": "adapt_dead",
+    "adapt_fallback_qw": "adapt_dead",
+    "adapt_full": "adapt_full",
+    "adapt_reset": "adapt_i1",
+    "adapt_abort": "adapt_i1",
+    "adapt_ttd_refuse": "adapt_i1",
+}
+
+REG = scenario.regmap()
+BEAM_BASE = REG["AYB_REG_BEAM_BASE"]
+
+
+def access_mask(strb):
+    return sum(0xFF << (8 * n) for n in range(4) if strb >> n & 1)
+
+
+def s6(value):
+    value &= 0x3F
+    return value - 0x40 if value & 0x20 else value
+
+
+def ttd_equal(words):
+    first = words[0] & 0xF
+    return all((word >> (4 * e)) & 0xF == first for word in words for e in range(8))
+
+
+# CONFIGURATION AND BANKS
+
+
+class Config:
+    def __init__(self):
+        self.k = 1
+        self.scale = 0
+        self.ttd = [0, 0]
+        self.f = [0] * 4
+        self.qw = [None] * 64
+        self.c = [None] * 256
+
+    def copy(self):
+        other = Config()
+        other.k = self.k
+        other.scale = self.scale
+        other.ttd = list(self.ttd)
+        other.f = list(self.f)
+        other.qw = list(self.qw)
+        other.c = list(self.c)
+        return other
+
+    def key(self):
+        return (self.k, self.scale, tuple(self.ttd), tuple(self.f), tuple(self.qw),
+                tuple(self.c[:64 * self.k]))
+
+    def model(self):
+        """solver.BeamConfig, or None while a word that the solve reads is unwritten."""
+        used_c = self.c[:64 * self.k]
+        if any(word is None for word in used_c) or any(word is None for word in self.qw):
+            return None
+        cols = []
+        for k in range(4):
+            col = []
+            for i in range(64):
+                word = self.c[64 * k + i] if k < self.k else 0
+                col.append((s16(word), s16(word >> 16)) if word is not None else (0, 0))
+            cols.append(col)
+        return solver.BeamConfig(
+            num_cons=self.k, c=cols, f=[(s16(w), s16(w >> 16)) for w in self.f],
+            shift=self.scale >> 8 & 0x3F,
+            quiescent=[(s16(w), s16(w >> 16)) for w in self.qw],
+            quiescent_exp=s6(self.scale), ttd=self.ttd[0] & 0xF)
+
+
+class Bank:
+    def __init__(self):
+        self.weights = [0] * 64  # {Q, I} words, None when unknown
+        self.exponent = 0
+        self.shift = 0
+        self.ttd = [0] * 16
+
+    def known(self):
+        return all(w is not None for w in self.weights) and self.exponent is not None \
+            and self.shift is not None and all(t is not None for t in self.ttd)
+
+    def load(self, result):
+        self.weights = [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in result.weights]
+        self.exponent = result.exponent
+        self.shift = result.shift
+        self.ttd = [result.ttd] * 16
+
+    def forget(self):
+        self.weights = [None] * 64
+        self.exponent = None
+        self.shift = None
+        self.ttd = [None] * 16
+
+
+class BeamState:
+    def __init__(self):
+        self.enable = 0
+        self.adaptive = 0
+        self.pending = Config()
+        self.committed = Config()
+        self.commit_wait = None  # request cycle of a commit waiting for its point
+        self.commit_done = []  # cycles at which commits took effect
+        self.arm_hi = 0
+        self.armed = None
+        self.banks = [Bank(), Bank()]
+        self.live = 0
+        self.auto = None  # automatic swap waiting: dict
+        self.flips = []  # (cycle, position) of every expected swap
+
+
+# WINDOWS AND SOLVES
+
+
+class Solve:
+    def __init__(self, number, start_cycle, start_position):
+        self.number = number
+        self.start_cycle = start_cycle
+        self.start_position = start_position
+        self.end_cycle = None  # window-end beat on the ports
+        self.end_position = None
+        self.end_index = None
+        self.snaps = 0
+        self.config_cycle = None
+        self.configs = None
+        self.participants = None
+        self.loading = 0
+        self.swap_offset = 0
+        self.aborted = False
+        self.done_cycle = None
+        self.result = None
+
+
+class Checker:
+    def __init__(self, log, scn):
+        self.log = log
+        self.scn = scn
+        self.passed = 0
+        self.failed = 0
+        self.misses = []
+        self.figures = []
+        self.solve_cycles = self.find_solve_cycles()
+        self.solves_all = []
+
+    # RESULTS
+    def check(self, ok, case):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            self.misses.append(case)
+
+    def figure(self, text):
+        self.figures.append(text)
+
+    def find_solve_cycles(self):
+        for cycle in sorted(self.log.apb):
+            access = self.log.apb[cycle]
+            if not access["write"] and access["addr"] & 0xFFFC == REG["AYB_REG_SOLVE_CYCLES"] \
+                    and access["rdata"]:
+                return access["rdata"]
+        return None
+
+    # STATE
+    def reset_state(self):
+        self.cal = [0x4000] * 16
+        self.align = [0] * 16
+        self.counter = 0
+        self.counter_hold = 0
+        self.win_interval = 563
+        self.swap_offset = 28800
+        self.loading = 0
+        self.run = 0
+        self.single = False
+        self.beams = [BeamState(), BeamState()]
+        self.position = 0
+        self.raw = [[] for _ in range(16)]
+        self.aligned_re = [[] for _ in range(16)]
+        self.aligned_im = [[] for _ in range(16)]
+        self.beats = {}  # cycle -> (position, index)
+        self.window = None
+        self.next_start = None  # valid beats until the next window start
+        self.start_request = False
+        self.solves = []
+        self.win_end_latch = 0
+        self.status_expect = []  # (cycle, status word)
+        self.int_events = []  # (bit, cycle, uncertainty)
+        self.int_clears = []  # (cycle, mask)
+
+    # ENGINE STATE
+    def solve_in_flight(self, cycle):
+        for solve in self.solves:
+            if solve.end_cycle is None or solve.aborted:
+                continue
+            if solve.done_cycle is None or cycle < solve.done_cycle:
+                return True
+        return False
+
+    def engine_idle(self, cycle):
+        return not self.run and self.window is None and not self.start_request \
+            and not self.solve_in_flight(cycle)
+
+    def solve_length(self):
+        return self.solve_cycles if self.solve_cycles else ADAPT_LIMIT
+
+    # APB
+    def apb(self, cycle, access):
+        addr = access["addr"] & 0xFFFC
+        if not access["write"]:
+            self.read(cycle, addr, access)
+            return
+        data = access["wdata"]
+        err = access["err"]
+        if addr >= BEAM_BASE:
+            self.beam_write(cycle, addr, data, access)
+            return
+        if err:
+            return
+        if addr == REG["AYB_REG_INT_STATUS"]:
+            self.int_clears.append((cycle, data & access_mask(access["strb"])))
+        if addr == REG["AYB_REG_ENGINE_CTRL"]:
+            if data & 4 or (self.run and not data & 1):
+                self.abort(cycle)
+            if data & 1 and not self.run:
+                self.start_request = True
+            if data & 2 and not self.run and not data & 1 and self.window is None \
+                    and not self.solve_in_flight(cycle):
+                self.start_request = True
+                self.single = True
+            self.run = data & 1
+        elif addr == REG["AYB_REG_COUNTER_HI"]:
+            self.counter_hold = data & 0xFFFF
+        elif addr == REG["AYB_REG_COUNTER_LO"] and access["strb"] == 0xF:
+            self.counter = (self.counter_hold << 32 | data) & CNT_MASK
+        elif addr == REG["AYB_REG_WIN_INTERVAL"]:
+            self.win_interval = data & 0x3FF
+        elif addr == REG["AYB_REG_SWAP_OFFSET"]:
+            self.swap_offset = data & 0x7FFF
+        elif addr == REG["AYB_REG_LOADING"]:
+            self.loading = data
+        elif REG["AYB_REG_ELEM_BASE"] <= addr < REG["AYB_REG_ELEM_BASE"] + 16 * 8:
+            element = (addr - REG["AYB_REG_ELEM_BASE"]) // 8
+            if addr & 4:
+                self.align[element] = data & 0x3F
+            else:
+                self.cal[element] = data
+
+    def abort(self, cycle):
+        self.event(REG["AYB_INT_ABORT_DONE"], cycle, ABORT_WINDOW)
+        self.window = None
+        self.next_start = None
+        self.start_request = False
+        self.single = False
+        for solve in self.solves:
+            if solve.end_cycle is not None and not solve.aborted and \
+                    (solve.done_cycle is None or cycle < solve.done_cycle):
+                solve.aborted = True
+                self.figure(f"solve {solve.number} aborted in cycle {cycle}")
+                for beam in self.beams:
+                    if beam.auto is not None and beam.auto["solve"] is solve:
+                        beam.auto = None
+                for b in solve.participants or []:
+                    if solve.done_cycle is not None and cycle >= solve.done_cycle - 200:
+                        # the bank write may have started
+                        self.beams[b].banks[1 - self.beams[b].live].forget()
+        for b, beam in enumerate(self.beams):
+            if beam.auto is not None:
+                beam.auto = None
+            if beam.commit_wait is not None:
+                self.take_commit(b, cycle + ABORT_WINDOW)
+
+    def event(self, bit, cycle, window=STATE_WINDOW):
+        self.int_events.append((bit, cycle, window))
+
+    def take_commit(self, b, cycle):
+        self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, cycle, COMMIT_WINDOW)
+        beam = self.beams[b]
+        beam.committed = beam.pending.copy()
+        beam.commit_wait = None
+        beam.commit_done.append(cycle)
+
+    def beam_write(self, cycle, addr, data, access):
+        b = addr // BEAM_BASE - 1
+        offset = addr % BEAM_BASE
+        beam = self.beams[b]
+        err = access["err"]
+        full = access["strb"] == 0xF
+        cfg_offsets = (REG["AYB_BEAM_CFG_K"], REG["AYB_BEAM_CFG_SCALE"], REG["AYB_BEAM_CFG_TTD_LO"],
+                       REG["AYB_BEAM_CFG_TTD_HI"])
+        is_cfg = offset in cfg_offsets or REG["AYB_BEAM_CFG_F"] <= offset < REG["AYB_BEAM_CFG_F"] + 16 \
+            or offset >= REG["AYB_BEAM_CFG_QW"]
+        busy_open = any(abs(cycle - c) <= COMMIT_WINDOW for c in beam.commit_done[-2:])
+
+        if offset == REG["AYB_BEAM_CTRL"]:
+            if err:
+                return
+            adaptive = data >> 1 & 1
+            if adaptive and not beam.adaptive:
+                self.check(ttd_equal(beam.committed.ttd),
+                           f"cycle {cycle}: beam {b} made adaptive with unequal committed TTD")
+                if beam.armed is not None:
+                    self.event(REG["AYB_INT_BEAM0_ARM_CANCEL"] + b, cycle, 24)
+                beam.armed = None
+            if not adaptive and beam.adaptive:
+                discard = beam.auto is not None
+                beam.auto = None
+                for solve in self.solves:
+                    if solve.participants and b in solve.participants and \
+                            (solve.done_cycle is None or cycle < solve.done_cycle):
+                        solve.participants = [p for p in solve.participants if p != b]
+                        beam.banks[1 - beam.live].forget()
+                        discard = True
+                if discard:
+                    self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, 24)
+            beam.enable = data & 1
+            beam.adaptive = adaptive
+            return
+        if offset == REG["AYB_BEAM_ARM_HI"]:
+            if not err:
+                beam.arm_hi = data & 0xFFFF
+            return
+        if offset == REG["AYB_BEAM_ARM_LO"]:
+            if full:
+                self.check(err == int(bool(beam.adaptive)),
+                           f"cycle {cycle}: arm of beam {b} (adaptive {beam.adaptive}) "
+                           f"pslverr {err}")
+            if not err and full:
+                beam.armed = (beam.arm_hi << 32 | data) & CNT_MASK
+            return
+        shadow = offset in (REG["AYB_BEAM_SHADOW_SCALE"], REG["AYB_BEAM_SHADOW_TTD_LO"],
+                            REG["AYB_BEAM_SHADOW_TTD_HI"]) or \
+            REG["AYB_BEAM_SHADOW_W"] <= offset < REG["AYB_BEAM_LIVE_W"]
+        if shadow:
+            if access["strb"]:
+                self.check(err == int(bool(beam.adaptive)),
+                           f"cycle {cycle}: shadow write 0x{addr:04x} of beam {b} "
+                           f"(adaptive {beam.adaptive}) pslverr {err}")
+            if err or not access["strb"]:
+                return
+            bank = beam.banks[1 - beam.live]
+            if not full:
+                bank.forget()
+                return
+            if offset == REG["AYB_BEAM_SHADOW_SCALE"]:
+                bank.exponent = s6(data)
+                bank.shift = data >> 8 & 0x3F
+            elif offset in (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"]):
+                high = 8 if offset == REG["AYB_BEAM_SHADOW_TTD_HI"] else 0
+                for e in range(8):
+                    bank.ttd[high + e] = data >> (4 * e) & 0xF
+            else:
+                bank.weights[(offset - REG["AYB_BEAM_SHADOW_W"]) // 4] = data
+            return
+        if offset == REG["AYB_BEAM_CFG_COMMIT"]:
+            if not (full and data & 1):
+                return
+            refuse = not ttd_equal(beam.pending.ttd) or beam.commit_wait is not None
+            if not busy_open:
+                self.check(err == int(refuse),
+                           f"cycle {cycle}: commit of beam {b} (pending TTD equal "
+                           f"{ttd_equal(beam.pending.ttd)}, waiting {beam.commit_wait is not None})"
+                           f" pslverr {err}")
+            if err:
+                return
+            if self.engine_idle(cycle):
+                self.take_commit(b, cycle)
+            else:
+                beam.commit_wait = cycle
+            return
+        if not is_cfg:
+            return
+        if access["strb"] and not busy_open:
+            busy = beam.commit_wait is not None
+            if busy:
+                self.check(err == 1, f"cycle {cycle}: pending write 0x{addr:04x} of beam {b} "
+                           f"while COMMIT_BUSY accepted")
+        if err or not access["strb"]:
+            return
+        if beam.commit_wait is not None:
+            # refused by the rule above, already reported
+            return
+        cfg = beam.pending
+        if offset == REG["AYB_BEAM_CFG_K"]:
+            cfg.k = data & 7
+        elif offset == REG["AYB_BEAM_CFG_SCALE"]:
+            cfg.scale = data & 0x3F3F
+        elif offset in (REG["AYB_BEAM_CFG_TTD_LO"], REG["AYB_BEAM_CFG_TTD_HI"]):
+            cfg.ttd[offset == REG["AYB_BEAM_CFG_TTD_HI"]] = data
+        elif REG["AYB_BEAM_CFG_F"] <= offset < REG["AYB_BEAM_CFG_F"] + 16:
+            cfg.f[(offset - REG["AYB_BEAM_CFG_F"]) // 4] = data
+        elif REG["AYB_BEAM_CFG_QW"] <= offset < REG["AYB_BEAM_CFG_C"]:
+            cfg.qw[(offset - REG["AYB_BEAM_CFG_QW"]) // 4] = data
+        elif offset >= REG["AYB_BEAM_CFG_C"]:
+            cfg.c[(offset - REG["AYB_BEAM_CFG_C"]) // 4] = data
+
+    # READS
+    def read(self, cycle, addr, access):
+        self.pending_reads.append((cycle, addr, access))
+
+    # LANES
+    def take_beat(self, cycle, data):
+        position = self.position
+        for e in range(16):
+            word = data >> (64 * e)
+            cal_i = s16(self.cal[e])
+            cal_q = s16(self.cal[e] >> 16)
+            for lane in range(2):
+                i_in = s16(word >> (32 * lane))
+                q_in = s16(word >> (32 * lane + 16))
+                re = sat16(rne(i_in * cal_i - q_in * cal_q, 14))
+                im = sat16(rne(i_in * cal_q + q_in * cal_i, 14))
+                self.raw[e].append((re, im))
+            for lane in range(2):
+                source = position + lane - self.align[e]
+                value = self.raw[e][source] if source >= 0 else (0, 0)
+                self.aligned_re[e].append(value[0])
+                self.aligned_im[e].append(value[1])
+        index = self.counter
+        self.beats[cycle] = (position, index)
+
+        # manual swaps
+        for b, beam in enumerate(self.beams):
+            if beam.armed is not None and not beam.adaptive:
+                for lane in range(2):
+                    sample = (index + lane) & CNT_MASK
+                    if (sample - beam.armed) & CNT_MASK < HALF_RANGE:
+                        self.flip(b, cycle, position + lane, "manual",
+                                  late=sample != beam.armed)
+                        beam.armed = None
+                        break
+
+        # automatic swaps
+        for b, beam in enumerate(self.beams):
+            auto = beam.auto
+            if auto is None or auto["ready"] is None:
+                continue
+            target = auto["position"]
+            if auto["ready"] < cycle + 1 and position <= target <= position + 1:
+                self.flip(b, cycle, target, "auto", solve=auto["solve"])
+                beam.auto = None
+            elif auto["ready"] < cycle + 1 and position > target:
+                self.flip(b, cycle, position, "auto late", solve=auto["solve"], late=True)
+                beam.auto = None
+
+        # windows
+        self.window_beat(cycle, position, index)
+        self.position += 2
+        self.counter = (self.counter + 2) & CNT_MASK
+
+    def flip(self, b, cycle, position, kind, solve=None, late=False):
+        beam = self.beams[b]
+        beam.live ^= 1
+        beam.flips.append({"cycle": cycle, "position": position, "kind": kind, "solve": solve,
+                           "late": late, "bank": beam.live,
+                           "content": copy.deepcopy(beam.banks[beam.live])})
+        if solve is not None:
+            self.figure(f"beam {b} swap of solve {solve.number} at position {position}, "
+                        f"{cycle - solve.end_cycle} clocks after the window end"
+                        f"{' (late)' if late else ''}")
+            if late:
+                self.check(cycle - solve.end_cycle <= ADAPT_LIMIT,
+                           f"beam {b} solve {solve.number}: weights live {cycle - solve.end_cycle}"
+                           f" clocks after the window end, limit {ADAPT_LIMIT}")
+
+    def window_beat(self, cycle, position, index):
+        if self.start_request:
+            self.start_window(cycle, position)
+        elif self.next_start is not None:
+            self.next_start -= 1
+            if self.next_start == 0:
+                self.start_window(cycle, position)
+        window = self.window
+        if window is None:
+            return
+        offset = (position - window.start_position) // 2
+        if offset % SNAP_PERIOD == 0:
+            window.snaps += 1
+        if window.snaps == WIN_SNAPS and offset % SNAP_PERIOD == 0:
+            window.end_cycle = cycle
+            window.end_position = position
+            window.end_index = index
+            window.loading = self.loading
+            window.swap_offset = self.swap_offset
+            window.participants = None
+            self.event(REG["AYB_INT_WINDOW_END"], cycle + 2)
+            self.window = None
+            if self.single:
+                self.single = False
+                self.next_start = None
+
+    def start_window(self, cycle, position):
+        solve = Solve(len(self.solves_all), cycle, position)
+        self.solves.append(solve)
+        self.solves_all.append(solve)
+        self.window = solve
+        self.start_request = False
+        if self.run and not self.single:
+            self.next_start = self.win_interval * SNAP_PERIOD
+        else:
+            self.next_start = None
+
+    # CYCLE EVENTS
+    def cycle_events(self, cycle):
+        for b, beam in enumerate(self.beams):
+            if beam.commit_wait is not None and self.engine_idle(cycle):
+                self.take_commit(b, cycle)
+        for solve in self.solves:
+            if solve.aborted:
+                continue
+            # configuration point
+            if solve.configs is None:
+                prev_done = all(s.done_cycle is not None and s.done_cycle <= cycle or s.aborted
+                                for s in self.solves if s is not solve and s.number < solve.number)
+                if solve.start_cycle <= cycle and prev_done:
+                    self.config_point(solve, cycle)
+            # participation at the window-end pulse
+            if solve.end_cycle is not None and solve.participants is None and \
+                    cycle == solve.end_cycle + 2:
+                solve.participants = [b for b in range(2) if self.beams[b].adaptive]
+                solve.done_cycle = solve.end_cycle + self.solve_length()
+            # result complete
+            if solve.done_cycle == cycle and solve.result is None:
+                self.finish_solve(solve, cycle)
+
+    def config_point(self, solve, cycle):
+        for b, beam in enumerate(self.beams):
+            if beam.commit_wait is not None:
+                self.take_commit(b, cycle)
+        solve.config_cycle = cycle
+        solve.configs = [beam.committed.copy() for beam in self.beams]
+
+    def finish_solve(self, solve, cycle):
+        self.event(REG["AYB_INT_SOLVE_DONE"], cycle)
+        models = [cfg.model() for cfg in solve.configs]
+        parts = [b in solve.participants for b in range(2)]
+        if any(parts[b] and models[b] is None for b in range(2)):
+            self.check(False, f"solve {solve.number}: committed configuration of a taking-part "
+                       f"beam has unwritten RAM words, no expected result")
+            solve.result = "unknown"
+            return
+        for b in range(2):
+            if models[b] is None:
+                models[b] = solver.BeamConfig(1, [[(0, 0)] * 64] * 4, [(0, 0)] * 4, 0,
+                                              [(0, 0)] * 64, 0, 0)
+        r_re, r_im = self.window_sums(solve)
+        solve.sums = (r_re, r_im)
+        solve.models = models
+        solve.result = solver.solve(r_re, r_im, solve.loading, models, parts)
+        for b in solve.participants:
+            beam = self.beams[b]
+            beam.banks[1 - beam.live].load(solve.result.beams[b])
+            target = solve.end_position + solve.swap_offset
+            beam.auto = {"solve": solve, "position": target, "ready": cycle}
+        self.status_expect.append((cycle, solve.result.status_word()))
+        if solve.result.shared_fault:
+            self.event(REG["AYB_INT_SOLVE_FAULT"], cycle)
+        for b, beam_result in enumerate(solve.result.beams):
+            if beam_result is not None and beam_result.fault and \
+                    beam_result.cause != solver.CAUSE_SHARED:
+                self.event(REG["AYB_INT_BEAM0_FAULT"] + b, cycle)
+
+    def window_sums(self, solve):
+        x_re = np.array(self.aligned_re, dtype=np.int64)
+        x_im = np.array(self.aligned_im, dtype=np.int64)
+        return cov.window_covariance(x_re, x_im, solve.start_position)
+
+    # RUN
+    def run_log(self):
+        log = self.log
+        for message in log.errors:
+            self.check(False, f"testbench: {message}")
+        if log.end is None:
+            return
+        in_reset = StreamModel(log).reset_cycles()
+        self.reset_state()
+        self.pending_reads = []
+        was_reset = True
+        epochs = []
+        for cycle in range(log.end + 1):
+            if in_reset[cycle]:
+                if not was_reset:
+                    epochs.append(self.close_epoch())
+                    self.reset_state()
+                was_reset = True
+                continue
+            was_reset = False
+            if cycle in log.apb:
+                self.apb(cycle, log.apb[cycle])
+            self.cycle_events(cycle)
+            if cycle in log.lanes and log.lanes[cycle][0] == 0xFFFF:
+                self.take_beat(cycle, log.lanes[cycle][1])
+        epochs.append(self.close_epoch())
+        for epoch in epochs:
+            self.check_epoch(epoch)
+
+    def close_epoch(self):
+        return {
+            "beams": self.beams,
+            "beats": self.beats,
+            "solves": self.solves,
+            "reads": self.pending_reads,
+            "status": self.status_expect,
+            "x": (np.array(self.aligned_re, dtype=np.int64),
+                  np.array(self.aligned_im, dtype=np.int64)),
+            "int_events": self.int_events,
+            "int_clears": self.int_clears,
+        }
+
+    # CHECKS
+    def check_epoch(self, epoch):
+        self.pending_reads = []
+        for solve in epoch["solves"]:
+            self.check_solve(solve, epoch)
+        for b in range(2):
+            self.check_outputs(b, epoch)
+        self.check_reads(epoch)
+
+    def check_solve(self, solve, epoch):
+        if solve.end_cycle is None:
+            self.figure(f"solve {solve.number}: window from position {solve.start_position} "
+                        f"did not end")
+            return
+        if solve.aborted:
+            return
+        if solve.result is None or solve.result == "unknown":
+            self.check(solve.result is not None,
+                       f"solve {solve.number}: window ended but the run stopped before its result")
+            return
+        result = solve.result
+        self.figure(f"solve {solve.number}: window {solve.start_position}..{solve.end_position}, "
+                    f"taking part {solve.participants}, shared fault {result.shared_fault} "
+                    f"pivot {result.pivot}, causes {[r.cause if r else None for r in result.beams]}")
+        if self.scn is None:
+            return
+        r_re, r_im = solve.sums
+        r_loaded = lcmv.loaded_matrix(r_re, r_im, solve.loading)
+        for b in solve.participants:
+            beam_result = result.beams[b]
+            cfg = solve.models[b]
+            c = np.array([[complex(*cfg.c[k][i]) for k in range(cfg.num_cons)] for i in range(64)])
+            c = c / 2**15
+            f = np.array([complex(*cfg.f[k]) for k in range(cfg.num_cons)]) / 2**14
+            w_ref = lcmv.weights(r_loaded, c, f)
+            if beam_result.fault:
+                self.figure(f"solve {solve.number} beam {b}: falls back (cause "
+                            f"{beam_result.cause}); double-precision factor "
+                            f"{'fails' if w_ref is None else 'exists'}")
+                continue
+            self.check(w_ref is not None, f"solve {solve.number} beam {b}: the model solved "
+                       f"but the double-precision Cholesky failed")
+            if w_ref is None:
+                continue
+            w_hw = np.array(solver.real_weights(beam_result))
+            errors = lcmv.constraint_errors(c, f, w_hw)
+            tol = lcmv.constraint_tolerance(beam_result.exponent)
+            self.check(bool(np.all(errors <= tol)),
+                       f"solve {solve.number} beam {b}: constraint residuals "
+                       f"{[f'{e:.3g}' for e in errors]} over 2^(E-8) = {tol:.3g}")
+            setup = self.beam_setup(b, cfg)
+            if setup is None:
+                continue
+            ttd = [beam_result.ttd] * 16
+            r_s, r_in = scenario.model_covariances(self.scn, setup, ttd)
+            sinr_hw = lcmv.sinr(w_hw, r_s, r_in)
+            sinr_ref = lcmv.sinr(w_ref, r_s, r_in)
+            self.figure(f"solve {solve.number} beam {b}: SINR {sinr_hw:.2f} dB, "
+                        f"double precision {sinr_ref:.2f} dB, E {beam_result.exponent}")
+            self.check(abs(sinr_hw - sinr_ref) <= SINR_MARGIN_DB,
+                       f"solve {solve.number} beam {b}: SINR {sinr_hw:.2f} dB against "
+                       f"{sinr_ref:.2f} dB in double precision")
+
+    def beam_setup(self, b, cfg):
+        """Scenario setup whose constraints equal the committed ones."""
+        for setups in self.scn.configs.values():
+            for setup in setups:
+                c_int, f_int = scenario.constraint_set(setup)
+                if c_int.shape[1] != cfg.num_cons:
+                    continue
+                same = all(complex(*cfg.c[k][i]) == c_int[i, k] for k in range(cfg.num_cons)
+                           for i in range(64))
+                if same:
+                    return setup
+        self.figure(f"beam {b}: committed constraints match no scenario setup, SINR not evaluated")
+        return None
+
+    def check_outputs(self, b, epoch):
+        beam = epoch["beams"][b]
+        beats = epoch["beats"]
+        x_re, x_im = epoch["x"]
+        outs = sorted((c, v) for c, v in self.log.outs[b].items()
+                      if c - LATENCY in beats)
+        if not outs:
+            return
+        # bank tag of every sample from the expected swaps, bank 0 first
+        flip_at = sorted(((f["position"], f) for f in beam.flips), key=lambda item: item[0])
+        compared = 0
+        mismatches = 0
+        segments = {}
+        for out_cycle, (tdata, tuser) in outs:
+            position, _ = beats[out_cycle - LATENCY]
+            for lane in range(2):
+                p = position + lane
+                bank = 0
+                content = None
+                for fpos, flip in flip_at:
+                    if fpos <= p:
+                        bank = flip["bank"]
+                        content = flip["content"]
+                seen_bank = tuser >> (2 * lane + 1) & 1
+                if seen_bank != bank:
+                    mismatches += 1
+                    if mismatches <= 3:
+                        self.check(False, f"beam {b} position {p} (output cycle {out_cycle}): "
+                                   f"bank {seen_bank}, expected {bank}")
+                    continue
+                if content is not None and content.known():
+                    segments.setdefault(id(content), (content, []))[1].append(
+                        (p, lane, out_cycle, tdata, tuser))
+        for content, samples in segments.values():
+            positions = np.array([s[0] for s in samples], dtype=np.int64)
+            y_re, y_im, sat = combine(x_re, x_im, positions, content)
+            for n, (p, lane, out_cycle, tdata, tuser) in enumerate(samples):
+                word = tdata >> (32 * lane)
+                ok = s16(word) == y_re[n] and s16(word >> 16) == y_im[n] and \
+                    (tuser >> (2 * lane) & 1) == sat[n]
+                compared += 1
+                if not ok:
+                    mismatches += 1
+                    if mismatches <= 3:
+                        self.check(False, f"beam {b} position {p} (output cycle {out_cycle}): "
+                                   f"({s16(word)}, {s16(word >> 16)}), expected "
+                                   f"({y_re[n]}, {y_im[n]}) from the solved bank")
+        self.check(mismatches == 0, f"beam {b}: {mismatches} output samples differ "
+                   f"({compared} compared with solved banks)")
+        self.figure(f"beam {b}: {compared} output samples compared against solved banks")
+
+    def check_reads(self, epoch):
+        status = epoch["status"]
+        solves = [s for s in epoch["solves"] if s.end_cycle is not None]
+        for cycle, addr, access in epoch["reads"]:
+            seen = access["rdata"]
+            if addr == REG["AYB_REG_SOLVE_STATUS"]:
+                done = [(c, word) for c, word in status if c <= cycle - STATE_WINDOW]
+                near = [c for c, _ in status if abs(c - cycle) < STATE_WINDOW]
+                if near:
+                    continue
+                expected = done[-1][1] if done else 0
+                self.check(seen == expected, f"SOLVE_STATUS read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected 0x{expected:08x}")
+            elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
+                if seen:
+                    self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
+                    self.check(seen == self.solve_cycles,
+                               f"SOLVE_CYCLES {seen} differs from {self.solve_cycles}")
+            elif addr == REG["AYB_REG_WIN_END_LO"]:
+                ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
+                if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
+                    continue
+                expected = ended[-1].end_index & 0xFFFFFFFF if ended else 0
+                self.check(seen == expected, f"WIN_END_LO read in cycle {cycle}: 0x{seen:08x}, "
+                           f"expected 0x{expected:08x}")
+            elif addr == REG["AYB_REG_INT_STATUS"]:
+                self.check_int_status(cycle, seen, epoch)
+            elif addr >= BEAM_BASE:
+                self.check_beam_read(cycle, addr, seen, epoch)
+
+    def check_int_status(self, cycle, seen, epoch):
+        """Engine status bits whose events the model times, outside their windows."""
+        for bit in sorted({bit for bit, _, _ in epoch["int_events"]}):
+            clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1 and c < cycle]
+            since = clears[-1] if clears else -1
+            events = [(c, w) for b, c, w in epoch["int_events"] if b == bit]
+            if any(abs(c - cycle) <= w or abs(c - since) <= w for c, w in events):
+                continue
+            expected = any(since < c < cycle for c, _ in events)
+            self.check((seen >> bit & 1) == expected,
+                       f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}, "
+                       f"expected {int(expected)}")
+
+    def check_beam_read(self, cycle, addr, seen, epoch):
+        b = addr // BEAM_BASE - 1
+        offset = addr % BEAM_BASE
+        if b > 1:
+            return
+        beam = epoch["beams"][b]
+        flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
+        if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
+            return
+        content = flips[-1]["content"] if flips else Bank()
+        expected = None
+        if REG["AYB_BEAM_LIVE_W"] <= offset < REG["AYB_BEAM_CFG_QW"]:
+            expected = content.weights[(offset - REG["AYB_BEAM_LIVE_W"]) // 4]
+        elif offset == REG["AYB_BEAM_LIVE_SCALE"] and content.exponent is not None:
+            expected = (content.shift & 0x3F) << 8 | (content.exponent & 0x3F)
+        elif offset in (REG["AYB_BEAM_LIVE_TTD_LO"], REG["AYB_BEAM_LIVE_TTD_HI"]):
+            high = 8 if offset == REG["AYB_BEAM_LIVE_TTD_HI"] else 0
+            if all(t is not None for t in content.ttd):
+                expected = sum(content.ttd[high + e] << (4 * e) for e in range(8))
+        if expected is None:
+            return
+        self.check(seen == expected, f"beam {b} read 0x{offset:03x} in cycle {cycle}: "
+                   f"0x{seen:08x}, expected 0x{expected:08x} from the model")
+
+
+def combine(x_re, x_im, positions, bank):
+    """Combiner output of a bank at the given positions (interface definition)."""
+    w_re = np.array([s16(w) for w in bank.weights], dtype=np.int64)
+    w_im = np.array([s16(w >> 16) for w in bank.weights], dtype=np.int64)
+    v_re = np.zeros((len(positions), 64), dtype=np.int64)
+    v_im = np.zeros((len(positions), 64), dtype=np.int64)
+    for e in range(16):
+        for k in range(4):
+            q = positions - bank.ttd[e] - k
+            ok = q >= 0
+            v_re[ok, 4 * e + k] = x_re[e, q[ok]]
+            v_im[ok, 4 * e + k] = x_im[e, q[ok]]
+    acc_re = v_re @ w_re + v_im @ w_im
+    acc_im = v_im @ w_re - v_re @ w_im
+    shift = min(47, max(0, bank.shift - bank.exponent))
+    y_re = rne_array(acc_re, shift)
+    y_im = rne_array(acc_im, shift)
+    sat = (y_re != np.clip(y_re, -32768, 32767)) | (y_im != np.clip(y_im, -32768, 32767))
+    return np.clip(y_re, -32768, 32767), np.clip(y_im, -32768, 32767), sat.astype(int)
+
+
+def rne_array(values, shift):
+    if shift == 0:
+        return values
+    quotient = values >> shift
+    rest = values - (quotient << shift)
+    half = 1 << (shift - 1)
+    return quotient + ((rest > half) | ((rest == half) & (quotient & 1 == 1)))
+
+
+# STIMULUS FILES
+
+
+def generate(folder, names):
+    for name in names:
+        meta = scenario.write_files(scenario.get(name), folder)
+        print(f"wrote {name}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
+
+
+def check(path, verbose):
+    log = parse_log(path)
+    name = TEST_CASES.get(log.test)
+    scn = scenario.get(name) if name else None
+    checker = Checker(log, scn)
+    if scn is None:
+        checker.check(False, f"test {log.test} has no adaptive scenario")
+    checker.run_log()
+    status = "PASS" if checker.failed == 0 and checker.passed > 0 else "FAIL"
+    print(f"{status} {log.test} seed {log.seed}: {checker.passed} passed, {checker.failed} failed")
+    if checker.passed == 0:
+        print("    nothing was compared")
+    for line in log.measured:
+        print(f"    measured {line}")
+    if verbose or status == "FAIL":
+        for line in checker.figures:
+            print(f"    {line}")
+    if checker.misses:
+        print("    misses:")
+        for case in checker.misses[:40]:
+            print(f"      - {case}")
+    return status == "PASS"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("logs", nargs="*")
+    parser.add_argument("-v", "--verbose", action="store_true")
+    parser.add_argument("--generate", metavar="FOLDER",
+                        help="write stimulus and configuration files of the scenarios")
+    parser.add_argument("--cases", nargs="*", default=None)
+    args = parser.parse_args()
+    if args.generate:
+        generate(args.generate, args.cases or sorted(scenario.CASES))
+        return 0
+    if not args.logs:
+        print("FAIL: no log given")
+        return 1
+    results = []
+    for path in args.logs:
+        try:
+            results.append(check(path, args.verbose))
+        except Exception as error:  # any model crash fails the test
+            traceback.print_exc()
+            print(f"FAIL {path}: checker crashed ({error})")
+            results.append(False)
+    return 0 if all(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+"""Self-test of the adaptive model: float operators, window sums and solver."""
+
+import os
+import random
+import sys
+import traceback
+from fractions import Fraction
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
+from ayb_model import fparith as fp  # noqa: E402
+
+RANDOM_CASES = 3000
+SEED = 20240
+
+
+class Results:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, ok, case):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            if self.failed <= 30:
+                print(f"FAIL {case}")
+
+
+# REFERENCE ROUNDING
+# Written apart from fparith: exact rationals and Python's round(), which
+# rounds a Fraction half to even.
+
+
+def ref_value(bits):
+    exp = bits >> 24 & 0x7F
+    if exp == 0:
+        return Fraction(0)
+    value = Fraction((1 << 24) + (bits & 0xFFFFFF), 1) * Fraction(2) ** (exp - 87)
+    return -value if bits >> 31 else value
+
+
+def ref_round(value):
+    if value == 0:
+        return 0
+    magnitude = abs(value)
+    exponent = 0
+    while magnitude >= Fraction(2) ** (exponent + 1):
+        exponent += 1
+    while magnitude < Fraction(2) ** exponent:
+        exponent -= 1
+    q = round(magnitude / Fraction(2) ** (exponent - 24))
+    if q == 1 << 25:
+        q = 1 << 24
+        exponent += 1
+    if exponent + 63 > 126:
+        return 0x7F000000
+    if exponent + 63 < 1:
+        return 0
+    sign = 1 if value < 0 else 0
+    return sign << 31 | (exponent + 63) << 24 | (q - (1 << 24))
+
+
+def nonfinite(bits):
+    return bits >> 24 & 0x7F == 0x7F
+
+
+def zero(bits):
+    return bits >> 24 & 0x7F == 0
+
+
+def random_word(rng, special=True):
+    pick = rng.random()
+    if special and pick < 0.04:
+        return rng.choice([0x0, 0x8000_0000, 0x0012_3456, 0x7F00_0000, 0xFF12_3456])
+    if pick < 0.10:
+        exp = rng.choice([1, 2, 125, 126])
+    else:
+        exp = rng.randint(40, 86)
+    frac = rng.getrandbits(24)
+    if rng.random() < 0.1:
+        frac &= 0xFFF000
+    return rng.getrandbits(1) << 31 | exp << 24 | frac
+
+
+# FLOAT OPERATORS
+
+
+def test_float(res):
+    rng = random.Random(SEED)
+    classes = {"tie": 0, "overflow": 0, "underflow": 0, "cancel": 0}
+    for n in range(RANDOM_CASES):
+        a = random_word(rng)
+        b = random_word(rng)
+        if n % 7 == 0 and not nonfinite(a):
+            b = a ^ 0x8000_0000  # exact cancellation
+        if n % 11 == 0 and 25 < (a >> 24 & 0x7F) < 0x7F:
+            # half an ulp of a, so the sum is an exact tie
+            b = (a & 0x8000_0000) | ((a >> 24 & 0x7F) - 25) << 24
+
+        # multiply
+        got = fp.mul(a, b)
+        if nonfinite(a) or nonfinite(b):
+            want = 0x7F000000
+        elif zero(a) or zero(b):
+            want = 0
+        else:
+            exact = ref_value(a) * ref_value(b)
+            want = ref_round(exact)
+            if want == 0x7F000000:
+                classes["overflow"] += 1
+            if want == 0:
+                classes["underflow"] += 1
+        res.check(got == want, f"mul {a:08x} {b:08x}: {got:08x}, expected {want:08x}")
+
+        # add and subtract
+        for sub in (False, True):
+            got = fp.add(a, b, sub)
+            if nonfinite(a) or nonfinite(b):
+                want = 0x7F000000
+            else:
+                exact = ref_value(a) - ref_value(b) if sub else ref_value(a) + ref_value(b)
+                want = ref_round(exact)
+                if exact == 0 and not (zero(a) and zero(b)):
+                    classes["cancel"] += 1
+                scaled = abs(exact) * 2 ** 200
+                if exact != 0 and scaled.denominator == 1 and want != 0x7F000000:
+                    q = abs(exact) / Fraction(2) ** (((want >> 24) & 0x7F) - 87)
+                    if q.denominator == 2:
+                        classes["tie"] += 1
+            res.check(got == want, f"add sub={int(sub)} {a:08x} {b:08x}: {got:08x}, "
+                      f"expected {want:08x}")
+
+    for name, count in classes.items():
+        res.check(count > 0, f"float class {name} never reached by the random operands")
+
+    # complex multiply-subtract, each step rounded
+    for n in range(RANDOM_CASES // 3):
+        acc = (random_word(rng), random_word(rng))
+        x = (random_word(rng), random_word(rng))
+        y = (random_word(rng), random_word(rng))
+        for conj in (False, True):
+            got = fp.cmsub(acc, x, y, conj)
+            rr = fp.mul(x[0], y[0])
+            ii = fp.mul(x[1], y[1])
+            ir = fp.mul(x[1], y[0])
+            ri = fp.mul(x[0], y[1])
+            want_products = [ref_mul(x[0], y[0]), ref_mul(x[1], y[1]), ref_mul(x[1], y[0]),
+                             ref_mul(x[0], y[1])]
+            res.check([rr, ii, ir, ri] == want_products, "cmsub products")
+            if conj:
+                sr = ref_add(rr, ii, 1)
+                si = ref_add(ir, ri, -1)
+            else:
+                sr = ref_add(rr, ii, -1)
+                si = ref_add(ri, ir, 1)
+            want = (ref_add(acc[0], sr, -1), ref_add(acc[1], si, -1))
+            res.check(got == want, f"cmsub conj={int(conj)} {acc} {x} {y}: {got}, expected {want}")
+
+    # conversions
+    for n in range(RANDOM_CASES):
+        value = rng.randint(-(1 << 55), (1 << 55) - 1) >> rng.randint(0, 54)
+        scale = rng.randint(-128, 127)
+        got = fp.cvt(value, scale)
+        want = ref_round(Fraction(value) * Fraction(2) ** scale)
+        res.check(got == want, f"cvt {value} {scale}: {got:08x}, expected {want:08x}")
+        a = random_word(rng)
+        shift = rng.randint(-40, 40)
+        got_q, got_err = fp.to_fixed16_err(a, shift)
+        if nonfinite(a):
+            want_q, want_err = 0, True
+        else:
+            n_round = round(ref_value(a) * Fraction(2) ** shift)
+            want_q = max(-32768, min(32767, n_round))
+            want_err = want_q != n_round
+        res.check((got_q, got_err) == (want_q, want_err),
+                  f"to_fixed16 {a:08x} {shift}: {got_q} {got_err}, expected {want_q} {want_err}")
+    res.check(fp.to_fixed16_err(fp.cvt(65535, -1), 0) == (32767, True), "32767.5 saturates")
+    res.check(fp.to_fixed16_err(fp.cvt(-65537, -1), 0) == (-32768, False),
+              "-32768.5 rounds to -32768")
+
+    # reciprocal square root: within 2 ulp, and the documented table points
+    res.check([fp.rsqrt_seed(0, 0), fp.rsqrt_seed(0, 63), fp.rsqrt_seed(1, 0),
+               fp.rsqrt_seed(1, 63)] == [1020, 725, 721, 513], "rsqrt table check points")
+    for j in range(64):
+        for odd in (0, 1):
+            exact = 1024 / np.sqrt((1 + (j + 0.5) / 64) * 2**odd)
+            res.check(fp.rsqrt_seed(odd, j) == round(exact), f"rsqrt table entry {odd} {j}")
+    for n in range(RANDOM_CASES // 3):
+        a = random_word(rng) & 0x7FFF_FFFF
+        if n % 50 == 0:
+            a = rng.choice([0, 0x8000_0000, 0x7F00_0000, 0xBF00_0000])
+        got = fp.rsqrt(a)
+        if zero(a) or nonfinite(a) or a >> 31:
+            res.check(got == 0x7F000000, f"rsqrt {a:08x} must be non-finite")
+            continue
+        exact = 1 / np.sqrt(float(ref_value(a)))
+        ulp = 2.0 ** (np.floor(np.log2(exact)) - 24)
+        res.check(abs(fp.to_float(got) - exact) <= 2 * ulp,
+                  f"rsqrt {a:08x}: {fp.to_float(got)} against {exact}")
+
+
+def ref_mul(a, b):
+    if nonfinite(a) or nonfinite(b):
+        return 0x7F000000
+    return ref_round(ref_value(a) * ref_value(b))
+
+
+def ref_add(a, b, sign):
+    if nonfinite(a) or nonfinite(b):
+        return 0x7F000000
+    return ref_round(ref_value(a) + sign * ref_value(b))
+
+
+# WINDOW SUMS
+
+
+def test_cov(res):
+    rng = np.random.default_rng(SEED)
+    length = 40000
+    x_re = rng.integers(-32768, 32768, size=(16, length))
+    x_im = rng.integers(-32768, 32768, size=(16, length))
+    x_re[3, :500] = -32768
+    x_im[3, :500] = -32768
+    start = 6
+    r_re, r_im = cov.window_covariance(x_re, x_im, start)
+    x = x_re.astype(complex) + 1j * x_im
+    positions = start + 128 * np.arange(256)
+    z = np.zeros((256, 64), dtype=complex)
+    for e in range(16):
+        for k in range(4):
+            q = positions - k
+            z[:, 4 * e + k] = np.where(q >= 0, x[e, np.maximum(q, 0)], 0)
+    ref = np.einsum("mi,mj->ij", z, z.conj())
+    res.check(np.array_equal(r_re, ref.real.astype(np.int64)) and
+              np.array_equal(r_im, ref.imag.astype(np.int64)), "window sums against einsum")
+    pairs = cov.unique_index()
+    unordered = {frozenset((i, j)) if i != j else (i,) for i, j in pairs}
+    res.check(len(pairs) == 2080 and len(unordered) == 2080, "2,080 distinct stored entries")
+    entries = {(i, j): (int(r_re[i, j]), int(r_im[i, j])) for i, j in pairs}
+    back_re, back_im = cov.hermitian_from_entries(entries)
+    res.check(np.array_equal(back_re, r_re) and np.array_equal(back_im, r_im),
+              "full matrix rebuilt from the stored entries")
+    word = cov.pack_row(r_re, r_im, 40)
+    mask = (1 << 48) - 1
+    field = word >> (96 * 5)
+    re = field & mask
+    im = field >> 48 & mask
+    re -= (1 << 48) if re >> 47 else 0
+    im -= (1 << 48) if im >> 47 else 0
+    res.check((re, im) == (int(r_re[40, 45]), int(r_im[40, 45])), "row 40 MAC 5 packing")
+
+
+# SOLVER
+
+
+def beam_config(setup, stale=False):
+    c_int, f_int = scenario.constraint_set(setup)
+    q_int = scenario.quiescent_set(setup)
+    rng = random.Random(setup.num_cons)
+    cols = []
+    for k in range(4):
+        if k < setup.num_cons:
+            cols.append([(int(c_int[i, k].real), int(c_int[i, k].imag)) for i in range(64)])
+        elif stale:
+            cols.append([(rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+                         for _ in range(64)])
+        else:
+            cols.append([(0, 0)] * 64)
+    f = [(int(f_int[k].real), int(f_int[k].imag)) if k < setup.num_cons else
+         ((rng.randint(-9999, 9999), 77) if stale else (0, 0)) for k in range(4)]
+    return solver.BeamConfig(setup.num_cons, cols, f, setup.shift,
+                             [(int(v.real), int(v.imag)) for v in q_int],
+                             setup.quiescent_exp, setup.ttd)
+
+
+def test_solver(res):
+    scn = scenario.get("adapt_i2")
+    x_re, x_im = scenario.generate(scn)
+    r_re, r_im = cov.window_covariance(x_re, x_im, 2000)
+    loading = scn.loading_register()
+    r_loaded = lcmv.loaded_matrix(r_re, r_im, loading)
+    for k0, k1 in ((4, 1), (2, 3)):
+        setups = [scenario.BeamSetup(10.0, 30.0, k0, 3), scenario.BeamSetup(35.0, 200.0, k1, 9)]
+        configs = [beam_config(s, stale=True) for s in setups]
+        result = solver.solve(r_re, r_im, loading, configs, [True, True])
+        res.check(not result.shared_fault and result.status_word() == 0,
+                  f"K = {k0}, {k1}: status 0x{result.status_word():08x}")
+        for b, setup in enumerate(setups):
+            beam = result.beams[b]
+            c_int, f_int = scenario.constraint_set(setup)
+            c = scenario.c_real(c_int)
+            f = scenario.f_real(f_int)
+            w_ref = lcmv.weights(r_loaded, c, f)
+            w_hw = np.array(solver.real_weights(beam))
+            rel = np.linalg.norm(w_hw - w_ref) / np.linalg.norm(w_ref)
+            res.check(rel < 1e-3, f"K = {setup.num_cons}: weights differ from SciPy by {rel:.2e}")
+            tol = lcmv.constraint_tolerance(beam.exponent)
+            res.check(bool(np.all(lcmv.constraint_errors(c, f, w_hw) <= tol)),
+                      f"K = {setup.num_cons}: constraint residual over 2^(E-8)")
+            r_s, r_in = scenario.model_covariances(scn, setup, setup.ttd)
+            gap = lcmv.sinr(w_hw, r_s, r_in) - lcmv.sinr(w_ref, r_s, r_in)
+            res.check(abs(gap) < 0.05, f"K = {setup.num_cons}: SINR differs by {gap:.3f} dB")
+            peak = max(max(abs(re), abs(im)) for re, im in beam.weights)
+            res.check(16384 <= peak <= 32767, f"K = {setup.num_cons}: normalized peak {peak}")
+
+        # stale columns and responses beyond K never reach the result
+        clean = solver.solve(r_re, r_im, loading, [beam_config(s) for s in setups], [True, True])
+        res.check(all(clean.beams[b].weights == result.beams[b].weights for b in range(2)),
+                  f"K = {k0}, {k1}: stale columns changed the result")
+
+    # a beam that does not take part gets nothing
+    part = solver.solve(r_re, r_im, loading, configs, [False, True])
+    res.check(part.beams[0] is None and part.beams[1].weights == result.beams[1].weights,
+              "beam 0 not taking part")
+
+    # dead element: zero loading falls back at its first index, loading solves
+    dead = scenario.get("adapt_dead")
+    x_re, x_im = scenario.generate(dead)
+    r_re, r_im = cov.window_covariance(x_re, x_im, 0)
+    configs = [beam_config(s) for s in dead.configs["main"]]
+    result = solver.solve(r_re, r_im, 0, configs, [True, True])
+    first = 4 * dead.dead_element
+    res.check(result.shared_fault and result.pivot == first,
+              f"dead element: shared fault {result.shared_fault} at pivot {result.pivot}, "
+              f"expected {first}")
+    res.check(all(r.cause == solver.CAUSE_SHARED and r.weights == configs[b].quiescent and
+                  r.exponent == configs[b].quiescent_exp for b, r in enumerate(result.beams)),
+              "dead element: both beams take the committed quiescent set")
+    res.check(lcmv.weights(lcmv.loaded_matrix(r_re, r_im, 0), np.eye(64, 1), np.ones(1)) is None,
+              "dead element: SciPy factorization fails without loading")
+    result = solver.solve(r_re, r_im, dead.loading_register(), configs, [True, True])
+    res.check(not result.shared_fault and not any(r.fault for r in result.beams),
+              "dead element with loading solves")
+
+
+def main():
+    res = Results()
+    for test in (test_float, test_cov, test_solver):
+        try:
+            test(res)
+        except Exception:  # a crash is a failure, never a skip
+            traceback.print_exc()
+            res.check(False, f"{test.__name__} crashed")
+    print(f"{res.passed} passed, {res.failed} failed")
+    return 0 if res.failed == 0 and res.passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
