@@ -97,7 +97,9 @@ of a field.
 Timing of the internal signals:
 
 * ``ing_beat_valid_s1`` and ``ing_mismatch_s1`` are high in cycle c + 1 for a valid
-  or a partial beat on the ports in cycle c. ``ing_sat_evt`` pulses per element.
+  or a partial beat on the ports in cycle c. ``ing_sat_evt[e]`` is high in
+  cycle c + 4 for a valid beat on the ports in cycle c in which element e
+  saturates. ``cmb_overflow_evt[b]`` is high in cycle c + 18, with the output beat.
 * ``wb_count`` is the sample counter. In cycle c + 1 it is the index of lane 0 of
   the beat in s1.
 * ``wb_tag_s5`` and ``wb_bvalid_s5`` are aligned with ``ing_valid_s5``.

@@ -176,6 +176,9 @@ of a valid beat saturates, bit e of ELEM_SAT and INT_STATUS.ELEM_SAT are set.
 The aligned stream is x_e[p] = a_e[p - A_e], with a_e[q] = 0 for q < 0. An odd
 delay pairs samples of two different input beats. When A_e changes, the output
 jumps to the new tap at once. The line keeps its contents.
+Each aligned sample x_e[p] is formed once, with the A_e that applies to the beat
+carrying position p. The pre-steering line and the snapshots hold samples as they
+were formed, so after a change of A_e the older taps keep the old delay.
 
 Pre-steering
 ~~~~~~~~~~~~

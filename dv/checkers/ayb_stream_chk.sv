@@ -97,7 +97,7 @@ module ayb_combiner_chk (
   end
 
   wire [1:0] chk_tvalid = {beam1_tvalid, beam0_tvalid};
-  wire [3:0] chk_tuser[2] = '{beam0_tuser, beam1_tuser};
+  wire [1:0][3:0] chk_tuser = {beam1_tuser, beam0_tuser};
   wire chk_full = chk_age >= 4'(DEPTH);
 
   a_framing_zero_0 :

@@ -1,0 +1,117 @@
+Design review
+=============
+
+The architecture plan was reviewed against the requirements before the design
+started, and a second set of cases from reading the plan arrived while the units
+were being written. Each case below was worked through the plan step by step and
+held for it. The fix is in the specification (*Ayacucho-ABF interface
+specification*) and in the RTL, and every row names the test or run that covers it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - An adaptive beam with unequal TTD across elements is solved on the unsteered
+       covariance but applied to steered taps, so its nulls land on data the
+       combiner never sees (14 dB or more of SINR lost).
+     - high
+     - Adaptive beams take one TTD for all elements and are steered by their
+       constraints. A commit with unequal TTD, or setting ADAPTIVE while the
+       committed TTD values are unequal, is refused. SINR is evaluated on the
+       steered vectors.
+     - ``adaptive_rules``, ``adapt_ttd_refuse``, ``adapt_sinr``
+   * - R2
+     - With K below 4 the fixed 4x4 Gram matrix is singular, or stale columns from
+       an earlier configuration or from reset reach the solve.
+     - high
+     - Unused columns of Y and entries of f are forced to zero and the unused part
+       of G to the identity, with the schedule unchanged.
+     - ``adapt_kseq``, ``test-solver`` (K = 1, 2, 3 after K = 4, first solve after
+       reset)
+   * - R3
+     - The old bank is released at the multiplier while its exponent and shift
+       are still read at the shift stage, so a host write right after a swap
+       rescales samples still in flight.
+     - medium
+     - The shift is latched per lane at weight select and carried with the data.
+       Shadow writes are held until the last sample tagged with the bank has left
+       stage 8.
+     - ``shift_release``, ``ayb_wbank_chk``
+   * - R4
+     - A fallback copies a quiescent set that the host is rewriting, so the shadow
+       gets a mix of old and new weights.
+     - medium
+     - The quiescent set is part of the committed configuration.
+     - ``adapt_fallback_qw``
+   * - R5
+     - The constraint store has no room for f with K = 4, and reading both beams'
+       constraints at solve start lies on the adaptation path.
+     - low
+     - f, K, TTD, shift and quiescent exponent in flops, C and quiescent weights
+       in their own stores, committed C loaded before the window ends.
+     - ``adapt_time``, ``test-solver``
+   * - R6
+     - The Cholesky phase was under-budgeted.
+     - low
+     - Factorization budget raised to 9,300 clocks, column j + 1 scaled inside the
+       sweep, matrix store in 16 banks so the lanes can double.
+     - SOLVE_CYCLES in ``test-solver`` and ``adapt_time`` against 14,400
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - With WINDOW_INTERVAL at 270, a commit made during window N takes effect at
+       window N + 1 while solve N still runs, so solve N mixes the old C with the
+       new f, K, TTD, shift or quiescent set without any fault.
+     - high
+     - A commit takes effect only at a configuration point, the start of the
+       constraint load for the next solve, after the previous solve and its bank
+       writes have ended. All fields switch together.
+     - ``adapt_commit_window``
+   * - S2
+     - Host writes made after a commit request and before it takes effect change
+       the set being committed, or land in the set that the running window needs.
+     - medium
+     - From an accepted commit until it takes effect, pending writes of that beam
+       are refused with PSLVERR and COMMIT_BUSY is set.
+     - ``adaptive_rules``, ``adapt_commit_rules``
+   * - S3
+     - A counter preset during a solve moves the automatic swap index far away,
+       or brings it up during the next bank write.
+     - high
+     - Automatic swaps count valid samples from the window end and do not use the
+       host-writable counter.
+     - ``adapt_preset``
+   * - S4
+     - A manual arm left pending when the beam is made adaptive fires while the
+       engine writes the shadow, so a half-written bank goes live.
+     - high
+     - Setting ADAPTIVE cancels a pending arm (ARM_CANCEL) and arms are refused
+       while the beam is adaptive.
+     - ``adaptive_rules``, ``adapt_arm_cancel``
+   * - S5
+     - The pending copy's contents after a commit are undefined, so a partial
+       update can restore old fields.
+     - medium
+     - After a commit takes effect the pending copy equals the committed one (the
+       commit copies, it does not exchange).
+     - ``adapt_partial_update``

@@ -1,0 +1,78 @@
+# Ayacucho-ABF
+
+Ayacucho-ABF is a two-beam space-time LCMV receive beamformer for one 4x4 tile of a
+Ka-band flat-panel terminal. It takes two complex 16-bit samples per element per
+clock from 16 element lanes at 360 MHz (720 MS/s per element), forms two beams of
+64 complex weights each (16 elements x 4 time taps) and streams them out on two
+AXI4-Stream outputs with a fixed latency. The weights come from a double-buffered
+bank that swaps at an exact sample index and is loaded by the host over APB4 or by
+the adaptive engine (covariance estimator and weight solver).
+
+```
+ 16 element lanes                                               beam 0 AXI4-Stream
+ ---------> ingest ----> pre-steer --+--> combiner beam 0 --------------------->
+            cal, align   per-beam    |    64 taps x 2 samples                  beam 1 AXI4-Stream
+            0..63        TTD 0..15   +--> combiner beam 1 --------------------->
+                                     |          ^ weights, shift, TTD (live bank)
+                                     |          |
+                                     +--> covariance --> solver --> weight bank <--- APB4
+                                          33 MAC/clk     float,       2 banks/beam
+                                                         Cholesky
+            APB4 <--> register file, interrupt
+```
+
+## Features
+
+- Element ingest: per-element complex calibration (Q2.14) with convergent rounding
+  and saturation, alignment delay of 0 to 63 samples.
+- Pre-steering: per-beam, per-element true-time delay of 0 to 15 samples.
+- Space-time combiner: 2 beams x 64 complex weights x 2 samples per clock, exact
+  products, full-precision adder tree, per-beam shift with convergent rounding and
+  saturation, overflow flags in TUSER and in the interrupt status.
+- Weight bank: two banks per beam, swaps at an exact sample index (odd indices
+  too), late-arm handling, shadow ownership between host and engine.
+- Covariance estimator: 256-snapshot windows, 2,080 unique entries in exact 48-bit
+  sums, 33 complex MACs per clock on one-port RAM.
+- Weight solver: own 32-bit floating-point format, Cholesky with the constraint
+  columns appended, per-beam Gram solve, back substitution and block-exponent
+  normalization, quiescent fallback.
+- APB4 register file with PSTRB, PPROT, PSLVERR and a level interrupt, and a C
+  register header (`sw/ayb_regs.h`).
+
+What works and what does not is listed in `doc/known_issues.rst`.
+
+## Measured results
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every beat of every top-level test | `make test` (`test-top`) |
+| combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
+| covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
+| float operators | as specified | bit-exact against an exact rational reference | `make test` (`test-fp`) |
+
+## Build and test
+
+The project needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, GCC and
+Python 3.11 with NumPy and SciPy. SciPy is installed with pip by `.ci/run`.
+
+```
+make lint test elab
+```
+
+- `make lint`: Verilator `-Wall` and slang on the whole design.
+- `make test`: unit testbenches and the top-level testbench with its reference
+  model.
+- `make elab`: Yosys elaboration, failing on any latch, combinational loop,
+  undriven or multiply driven net.
+- `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
+  (outside CI).
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | RTL, one folder per unit, `.f` file lists, include files |
+| `dv/` | testbench, bound checkers, reference model, unit testbenches |
+| `doc/` | interface specification, design notes, verification plan, design review |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `sw/` | C register header and its check |
