@@ -13,6 +13,9 @@ TEST_TARGETS :=
 -include dv/unit/fp/fp.mk
 -include dv/unit/solver/solver.mk
 -include sw/header.mk
+-include dv/coverage/coverage.mk
+-include dv/mutants/mutants.mk
+-include formal/formal.mk
 
 .PHONY: all lint test elab clean
 all: lint test elab
@@ -29,3 +32,33 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS (outside CI)
+# make synth runs the OpenROAD flow's synthesis on ayb_top, or on one unit with
+# SYNTH_TOP=ayb_<unit>, then times the netlist at the slow corner.
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_TOP ?= ayb_top
+NUM_CORES ?= $(shell nproc)
+SYN_WORK := $(abspath $(BUILD))/syn
+SYN_RESULTS := $(SYN_WORK)/results/asap7/$(SYNTH_TOP)/base
+SYN_REPORTS := $(SYN_WORK)/reports/asap7/$(SYNTH_TOP)/base
+SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
+  SYNTH_TOP=$(SYNTH_TOP) NUM_CORES=$(NUM_CORES)
+
+.PHONY: synth
+synth:
+	mkdir -p $(SYN_WORK)
+	set -o pipefail; TMPDIR=/tmp $(SYN_FLOW) synth 2>&1 | tee $(SYN_WORK)/$(SYNTH_TOP)_synth.log
+	test -s $(SYN_RESULTS)/1_2_yosys.v
+	test -s $(SYN_REPORTS)/synth_stat.txt
+	rm -f $(SYN_REPORTS)/summary.txt
+	set -o pipefail; libs="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  test -n "$$libs"; \
+	  TIMING_LIBS="$$libs" TIMING_TOP=$(SYNTH_TOP) \
+	  TIMING_NETLIST=$(SYN_RESULTS)/1_2_yosys.v TIMING_SDC=$(abspath syn/constraint.sdc) \
+	  TIMING_SUMMARY=$(SYN_REPORTS)/summary.txt \
+	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_REPORTS)/timing.rpt
+	test -s $(SYN_REPORTS)/summary.txt
+	cp $(SYN_REPORTS)/summary.txt $(abspath $(BUILD))/$(SYNTH_TOP)_summary.txt
+	cat $(SYN_REPORTS)/summary.txt

@@ -1,17 +1,46 @@
-# OpenROAD flow configuration of the whole block on ASAP7.
-export DESIGN_NAME = ayb_top
-export DESIGN_NICKNAME = ayb_top
+# OpenROAD flow configuration of the block or of one unit on ASAP7.
+export SYNTH_TOP ?= ayb_top
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
 export PLATFORM = asap7
 
 export SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
+# SOURCES
+# A unit with its own list under rtl/ is read alone with the shared pieces. Any
+# other module is read from the whole list.
+SYNTH_UNIT_LIST := $(RTL_DIR)/$(patsubst ayb_%,%,$(SYNTH_TOP))/$(patsubst ayb_%,%,$(SYNTH_TOP)).f
+ifeq ($(SYNTH_TOP),ayb_top)
+  SYNTH_LISTS := $(RTL_DIR)/ayb.f
+else ifneq ($(wildcard $(SYNTH_UNIT_LIST)),)
+  SYNTH_LISTS := $(RTL_DIR)/common/common.f $(SYNTH_UNIT_LIST)
+else
+  SYNTH_LISTS := $(RTL_DIR)/ayb.f
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export VERILOG_FILES = $(shell $(SYN_DIR)/flist.sh $(RTL_DIR)/ayb.f)
+# ABC's speed script takes minutes for each MAC-sized module, which rules out
+# the whole block on one machine, so the area script maps every run.
+export ABC_AREA = 1
+export VERILOG_FILES := $(shell $(SYN_DIR)/flist.sh $(SYNTH_LISTS))
+ifneq ($(.SHELLSTATUS),0)
+  $(error source lists of $(SYNTH_TOP) are incomplete)
+endif
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/include
 export VERILOG_DEFINES = -D AYB_ASAP7_MACROS
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# HIERARCHY
+# Modules above the platform's keep size stay separate, so that a module used
+# many times (a MAC, a combiner lane) is mapped once, and the units of the block
+# are always kept for their own figures.
+export SYNTH_HIERARCHICAL = 1
+ifeq ($(SYNTH_TOP),ayb_top)
+  export SYNTH_KEEP_MODULES = ayb_ingest ayb_presteer ayb_combiner ayb_wbank \
+    ayb_cov ayb_solver ayb_regs
+endif
 
 # RAM MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \

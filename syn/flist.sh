@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prints the source files of a .f list as absolute paths, following -F entries.
+# Prints the source files of .f lists as absolute paths, following -F entries.
 set -euo pipefail
 
 expand() {
@@ -10,9 +10,17 @@ expand() {
     case "$line" in
       "" | "#"* | +incdir+*) ;;
       "-F "*) expand "$dir/${line#-F }" ;;
-      *) echo "$dir/$line" ;;
+      *)
+        if [ ! -f "$dir/$line" ]; then
+          echo "missing source: $dir/$line" >&2
+          exit 1
+        fi
+        echo "$dir/$line"
+        ;;
     esac
   done < "$list"
 }
 
-expand "$1"
+for list in "$@"; do
+  expand "$list"
+done

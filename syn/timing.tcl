@@ -1,0 +1,148 @@
+# Pre-placement timing of the synthesized netlist at the slow corner.
+foreach lib $::env(TIMING_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(TIMING_NETLIST)
+link_design $::env(TIMING_TOP)
+read_sdc $::env(TIMING_SDC)
+
+# Resets are unbuffered before placement, so only data pins are timed here
+set reset_pins [concat \
+  [get_pins -hierarchical -quiet */RESETN] \
+  [get_pins -hierarchical -quiet */SETN]]
+if { [llength $reset_pins] > 0 } {
+  set_false_path -to $reset_pins
+}
+
+# GROUPS
+# Cells and slack are summed per module of the instances just below the top, so
+# the block gives one line per unit and a unit one line per submodule.
+set top $::env(TIMING_TOP)
+set groups [list $top]
+foreach inst [get_cells *] {
+  if { ![$inst is_leaf] } {
+    set module [lindex [split [get_property $inst ref_name] {$}] 0]
+    set group_of([get_full_name $inst]) $module
+    if { [lsearch -exact $groups $module] < 0 } {
+      lappend groups $module
+      set copies($module) 0
+    }
+    incr copies($module)
+  }
+}
+set copies($top) 1
+set groups [concat [lsort [lrange $groups 1 end]] [list $top]]
+
+proc group_of { name } {
+  global group_of top
+  set slash [string first / $name]
+  if { $slash > 0 } {
+    set head [string range $name 0 [expr { $slash - 1 }]]
+    if { [info exists group_of($head)] } {
+      return $group_of($head)
+    }
+  }
+  return $top
+}
+
+foreach group $groups {
+  set cells($group) 0
+  set macros($group) 0
+  set area($group) 0.0
+  set slack($group) ""
+  set worst_pin($group) ""
+}
+
+# A leaf without a library cell is a black box: its unit has no figures, so the
+# run reports what it has and fails at the end.
+set black_boxes {}
+foreach inst [sta::network_leaf_instances] {
+  set group [group_of [get_full_name $inst]]
+  set lib_cell [get_property $inst liberty_cell]
+  if { $lib_cell == "" } {
+    lappend black_boxes "[get_full_name $inst] ([get_property $inst ref_name])"
+    continue
+  }
+  incr cells($group)
+  set area($group) [expr { $area($group) + [get_property $lib_cell area] }]
+  if { [get_property $lib_cell is_memory] } {
+    incr macros($group)
+  }
+}
+
+# WORST SLACK PER GROUP
+set ends [find_timing_paths -path_delay max -group_path_count 10000000 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint]
+if { [llength $ends] == 0 } {
+  error "no constrained endpoint"
+}
+foreach end $ends {
+  set pin [get_property $end endpoint]
+  set group [group_of [get_full_name $pin]]
+  set value [get_property $end slack]
+  if { $slack($group) == "" || $value < $slack($group) } {
+    set slack($group) $value
+    set worst_pin($group) $pin
+  }
+}
+
+# SUMMARY
+set lines [list "make synth SYNTH_TOP=$top, slow corner, 2778 ps, before placement" \
+  [format "%-24s %6s %8s %6s %12s %10s" module copies cells macros area_um2 slack_ps]]
+set total_cells 0
+set total_area 0.0
+set worst ""
+foreach group $groups {
+  if { $cells($group) == 0 } {
+    continue
+  }
+  if { $slack($group) == "" } {
+    set shown "-"
+  } else {
+    set shown [format %.0f $slack($group)]
+    if { $worst == "" || $slack($group) < $worst } {
+      set worst $slack($group)
+    }
+  }
+  lappend lines [format "%-24s %6d %8d %6d %12.1f %10s" $group $copies($group) \
+    $cells($group) $macros($group) $area($group) $shown]
+  incr total_cells $cells($group)
+  set total_area [expr { $total_area + $area($group) }]
+}
+lappend lines [format "%-24s %6s %8d %6s %12.1f %10.0f" total "" $total_cells "" \
+  $total_area $worst]
+
+# REPORTS
+puts "\n== CHECKS"
+check_setup -verbose
+
+puts "\n== CELLS, AREA AND WORST SETUP SLACK"
+puts [join $lines "\n"]
+
+puts "\n== WORST ENDPOINTS"
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format end
+
+foreach group $groups {
+  if { $worst_pin($group) == "" } {
+    continue
+  }
+  puts "\n== WORST PATH OF $group"
+  report_checks -path_delay max -to $worst_pin($group) -fields {fanout cap slew} \
+    -digits 1
+}
+
+puts "\n== TOTALS"
+report_wns
+report_tns
+
+# Written last, so a summary exists only if every report above ran.
+if { [llength $black_boxes] > 0 } {
+  lappend lines "black boxes, so not a result of the whole design: [join $black_boxes {, }]"
+}
+set summary [open $::env(TIMING_SUMMARY) w]
+puts $summary [join $lines "\n"]
+close $summary
+if { [llength $black_boxes] > 0 } {
+  error "black boxes: [join $black_boxes {, }]"
+}
