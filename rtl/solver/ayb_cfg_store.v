@@ -207,7 +207,9 @@ module ayb_cfg_store (
   wire [AYB_NUM_BEAM-1:0] take;
   reg apply_wait_q;
 
-  assign cfg_apply_done = apply_wait_q & ~|take;
+  // The engine's first constraint load may come straight after reset, so the
+  // configuration point also waits for the clear of the constraint RAMs.
+  assign cfg_apply_done = apply_wait_q & ~|take & ~init_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -92,6 +92,8 @@ module ayb_solver_ctrl (
   reg        ctl_point_pending;  // a window started since the last configuration point
   reg        ctl_end_pending;
   reg        ctl_aborting;
+  reg        ctl_run_q;
+  reg        ctl_run_armed;  // RUN rose and no abort since, so windows follow
   reg        ctl_wait;  // one cycle for a started unit to leave its idle state
   reg [ 4:0] ctl_drain;
   reg [31:0] ctl_count;
@@ -106,7 +108,9 @@ module ayb_solver_ctrl (
   wire all_done = &seq_done;
   wire in_solve = (ctl_state >= ST_WAIT_COV);
 
-  assign eng_idle = !reg_run && !cov_window_active && !ctl_end_pending &&
+  // After an abort with RUN kept high no window starts, so the engine counts as
+  // idle and a waiting commit goes ahead.
+  assign eng_idle = !ctl_run_armed && !cov_window_active && !ctl_end_pending &&
       (ctl_state == ST_IDLE || ctl_state == ST_READY);
   assign sol_busy = ctl_counting;
   assign sol_writing = wr_writing;
@@ -149,6 +153,21 @@ module ayb_solver_ctrl (
     (cause[1] != AYB_CAUSE_NONE) && (cause[1] != AYB_CAUSE_SHARED),
     (cause[0] != AYB_CAUSE_NONE) && (cause[0] != AYB_CAUSE_SHARED)
   };
+
+  // RUN ARMING
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_run_q <= 1'b0;
+      ctl_run_armed <= 1'b0;
+    end else begin
+      ctl_run_q <= reg_run;
+      if (reg_abort || !reg_run) begin
+        ctl_run_armed <= 1'b0;
+      end else if (!ctl_run_q) begin
+        ctl_run_armed <= 1'b1;
+      end
+    end
+  end
 
   // MAIN SEQUENCE
   always @(posedge clk or negedge rst_n) begin
