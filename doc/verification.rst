@@ -56,9 +56,11 @@ seed gives the same stimulus on any simulator.
 Running
 ~~~~~~~
 
-``make test-top`` builds the testbench once in ``$(BUILD)/tb``, runs every entry
-of ``TB_TESTS`` in ``dv/tb/tests.mk`` and checks all logs with
-``dv/model/check_stream.py``. A run fails when the simulation ends with an error
+``make test-top`` builds the testbench once in ``$(BUILD)/tb`` and hands every
+entry of ``TB_TESTS`` in ``dv/tb/tests.mk`` to ``dv/tb/run_tests.py``, which runs
+the simulations in parallel and checks the logs: the streaming tests together with
+``dv/model/check_stream.py`` and each adaptive test (name ``adapt_*``) with
+``dv/model/check_adaptive.py``. A run fails when the simulation ends with an error
 (an assertion, the watchdog, a testbench error), when its log has no end record,
 or when the model finds a mismatch or compares nothing. The target exits non-zero
 if any run fails. One run by hand::
@@ -277,6 +279,23 @@ Test list
        refused; ownership returned on clearing ADAPTIVE; commit refused with
        unequal TTD and accepted with equal TTD; ADAPTIVE set after the commit
      - polls until COMMIT_BUSY clears
+   * - ``round_floor``
+     - 1
+     - rounding ties at the edge of the 16-bit range, whose floor lies outside
+       it: one tap with final shift 1 (acc_re = -65537 gives -32768 with the sat
+       bit low), two taps meeting the tie in the adder tree with E = -1, and
+       calibration (16384, 8192) on (-32768, 1); then values just outside
+       (32767.5, -32769, -32769.5) that saturate and flag; INT_STATUS and
+       ELEM_SAT read after each phase and cleared in between
+     -
+   * - ``scale_strobe``
+     - 1
+     - SHADOW_SCALE of a manual beam written one byte at a time (0x3F05 with
+       PSTRB 0001, then 0x0A3F with 0010), bits outside the fields, PSTRB 1100
+       and 0000; partial strobes on SHADOW_TTD_LO, SHADOW_TTD_HI and three
+       SHADOW_W words; the merged sets swapped live and used by the output, read
+       back through LIVE_SCALE, LIVE_TTD and LIVE_W
+     -
 
 Cover points
 ~~~~~~~~~~~~
@@ -327,3 +346,237 @@ well under a minute.
    * - cover points
      - 29 of 30 hit; a final shift below 0 is reached only by the
        ``random_config`` seeds that stopped early
+
+Adaptive tests
+--------------
+
+The adaptive tests run on the same testbench. Their scenarios (array, interferers,
+constraints, loading) come from ``dv/model/ayb_model/scenario.py``, which writes
+stimulus and configuration files into ``$(BUILD)/tb/adaptive`` before the runs.
+``check_adaptive.py`` rebuilds every window's covariance from the logged lane
+data, solves it with the bit-accurate solver model (``solver.py``, written from
+*Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
+Cholesky solve (``lcmv.py``), and checks:
+
+* live weights, scale and TTD read back over APB, bit-exact against the model,
+* every output sample of both beams against the banks that the expected swaps
+  make live,
+* the output SINR on the steered taps within 0.5 dB of the double-precision LCMV
+  solution on the same snapshots and loading,
+* each constraint within |c_j^H w - f_j| <= 2^(E - 8),
+* adaptation time (window end to new weights live) and SOLVE_CYCLES at most
+  14,400 clocks,
+* SOLVE_STATUS, WIN_END and the engine interrupt bits.
+
+Misses are printed as a list. ``make test-model-adaptive`` checks the model pieces
+themselves against exact rational arithmetic, ``numpy.einsum`` and SciPy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - case
+   * - ``adapt_sinr1`` to ``adapt_sinr3``
+     - one to three interferers at 30 dB INR over the full band with true delays,
+       a common TTD per beam that differs between beams, swap exactly at window
+       end plus 28,800 samples, two windows at interval 270 in ``adapt_sinr3``
+   * - ``adapt_kseq``
+     - first solve after reset with K = 1 and 3, then K = 4, then K = 1, 2 and 3
+       with stale columns left in the constraint store
+   * - ``adapt_time``
+     - K = 4 on both beams, swap offset 0, adaptation time and SOLVE_CYCLES
+   * - ``adapt_fallback_qw``
+     - shared fault (dead element, zero loading) while pending quiescent writes
+       run, live weights equal the committed quiescent set
+   * - ``adapt_dead``
+     - dead element: zero loading falls back with the pivot index, nonzero loading
+       solves and meets the SINR and constraint checks
+   * - ``adapt_full``
+     - full-scale interferer saturating the front end during the window
+   * - ``adapt_swap_last``
+     - a manual swap on the window's last snapshot and on the odd index after the
+       next one, while the other beam adapts
+   * - ``adapt_reset``
+     - reset in mid-solve, an access in the first cycle after it, reset values,
+       then a first solve after reset
+   * - ``adapt_abort``
+     - abort in mid-solve and during the bank write, live banks untouched, next
+       solve bit-exact
+   * - ``adapt_reconfig``
+     - one beam committed, re-steered, made adaptive, cleared in mid-solve,
+       disabled and swapped by hand while the other beam adapts
+   * - ``adapt_ttd_refuse``
+     - commits with unequal TTD refused, the committed set kept
+   * - ``adapt_commit_window``
+     - interval 270 with commits before and after a configuration point, no solve
+       mixes two configurations
+   * - ``adapt_commit_rules``
+     - pending writes and a second commit refused while COMMIT_BUSY
+   * - ``adapt_preset``
+     - counter preset half its range away during a solve, automatic swap on time
+   * - ``adapt_arm_cancel``
+     - arm pending and half a shadow written when ADAPTIVE is set, no swap at the
+       armed index
+   * - ``adapt_partial_update``
+     - partial update after a commit keeps the other committed fields
+
+Register, interrupt and reset tests
+-----------------------------------
+
+These tests cover the control interface at the top level: every register and
+window, every PSLVERR rule, the interrupt and the resets. They are written from
+the sections "APB access", "Registers", "Interrupts" and "Clock and reset" of the
+*Ayacucho-ABF interface specification*. The tasks are in ``dv/tb/ayb_tb_regs.svh``
+and use the same log, model and checkers as the other top-level tests.
+
+The streaming model predicts every register access that does not depend on the
+adaptive engine. Once the engine has run, it leaves the engine registers open, so
+the engine outcomes that the specification fixes are checked in the testbench
+itself, each against a number from the specification:
+
+* a status bit is set within 24 cycles of its event;
+* the engine is idle (ENGINE_STATUS[3:0] zero) 8 cycles after an abort, and
+  ABORT_DONE is set 24 cycles later;
+* WIN_END is the counter index of the beat carrying the 256th snapshot, counted
+  from the first valid beat in the cycle of the SINGLE write;
+* SOLVE_DONE comes and SOLVE_CYCLES is at most 14,400 clocks after the window end,
+  so an automatic swap 28,800 samples after a gap-free window end is on time;
+* an idle commit ends within 260 cycles, and a commit that waited ends after an
+  abort or at the next window start at the latest.
+
+A failed expectation is a testbench error, so it fails the run. Each run prints
+the number of expectations that held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 56 20
+
+   * - test
+     - seeds
+     - stimulus and checks
+     - measured
+   * - ``regs_map``
+     - 1
+     - reset value of every register and every word of SHADOW_W, LIVE_W, CFG_QW
+       and CFG_C on both beams; ID and VERSION; a read and a write with a random
+       PSTRB on every unmapped word below 0x3000 (holes inside the blocks
+       included) and on one word in every 64 bytes above; writes with all 16
+       PSTRB patterns to every read-only register, LIVE_W included
+     - unmapped words
+   * - ``regs_strobe``
+     - 1
+     - all 16 PSTRB patterns, each followed by a read, on every writable global
+       register, CAL and ALIGN of four elements, and on both beams every
+       register, three words of each window and CFG_COMMIT; command registers
+       and RAM windows refuse every partial pattern; ENGINE_CTRL only with
+       patterns that cannot act
+     -
+   * - ``regs_refuse``
+     - 1
+     - unprivileged writes (PPROT 000, 010, 100, 110) on every block, command
+       registers with values that would act, refused with no wait state;
+       WIN_INTERVAL, SWAP_OFFSET and CFG_K out of range directly and after byte
+       merging, bits outside a field ignored; odd counter presets; shadow writes
+       and arms of an adaptive beam; commits with unequal TTD; every pending
+       register, both RAM windows and a second commit refused while COMMIT_BUSY
+     - polls until COMMIT_BUSY clears
+   * - ``regs_live``
+     - 1
+     - wait states of CFG_C and CFG_QW right after reset, idle and during a commit
+       copy, against 0 on registers; LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow
+       read back after two manual swaps on each beam; writes to the live bank
+     - wait states per case
+   * - ``int_sources``
+     - 1
+     - each source that needs no engine (lane mismatch, ingest and output
+       saturation, swap, late swap, arm cancel, commit) set alone; INT_ENABLE
+       gates ``irq`` both ways; clears of the other bits and writes of 0 leave
+       it; its own write of 1 clears it; then clears of LANE_MISMATCH, ELEM_SAT
+       and BEAM0_OVERFLOW while their events come in every cycle
+     -
+   * - ``int_engine``
+     - 1
+     - beam 0 adaptive and disabled, beam 1 manual under the model; SINGLE
+       windows for WINDOW_END (with WIN_END and ``irq``), SOLVE_DONE and
+       SOLVE_CYCLES, a swap on time and a late one (SWAP_OFFSET 0), a commit and
+       pending writes during a window, DISCARD by clearing ADAPTIVE in mid-solve,
+       a zero constraint (BEAM0_FAULT, cause 2), zero data (SOLVE_FAULT at pivot 0,
+       cause 1), RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
+     - solve cycles, commit timing
+   * - ``reset_alone``
+     - 1
+     - a reset with no traffic, then three resets in mid-traffic with arms, sticky
+       bits and ``irq`` set and an access in flight (register, CFG_QW write in its
+       wait states, CFG_C read); after each, a write completing in the first cycle
+       out of reset with a valid beat in that cycle, and every register read back
+     - first access cycle
+   * - ``reset_solve``
+     - 1
+     - a reset 2,500 cycles into the solve of a SINGLE window, asserted inside a
+       shadow write; the first-cycle write and beat; every register and window
+       word at its reset value, and still so after the solve would have ended;
+       then a window and solve that end normally
+     - first access cycle
+   * - ``abort_engine``
+     - 1
+     - ABORT with RUN kept high in mid-window and with RUN low in mid-solve, a
+       commit waiting at each; an access two cycles after the abort with beats on
+       the lanes; engine idle, ABORT_DONE, the waiting commit taken; no window
+       start while RUN stays high, no SOLVE_DONE and no swap after the aborted
+       solve, live bank of beam 0 unchanged; a SINGLE window afterwards ends
+       normally
+     - access cycle after the abort
+
+Model additions
+~~~~~~~~~~~~~~~
+
+The streaming model gained four behaviours for these tests, all from the
+specification:
+
+* CFG_QW and CFG_C read as zero after reset (the constraint RAMs are cleared).
+* A commit requested with the engine idle keeps the beam's pending set locked for
+  at least 250 cycles, because its copy takes 257. Pending writes with a non-zero
+  PSTRB and a second commit are expected to fail in that time. A write with
+  PSTRB 0000 is left open.
+* When the events of a sticky bit arrive in every cycle from 24 cycles before a
+  clear up to the clear, one of them falls in the clock of the clear, so the bit
+  is expected to read 1 afterwards (cover point ``clear_in_event_clock``). For the
+  output overflow bits, whose logged event is the output beat, the window also
+  reaches 18 cycles past the clear.
+* A beam that is adaptive while the engine has been started has its banks, its
+  LIVE, AUTO, COMMIT_BUSY and SHADOW_BUSY bits and its SWAP, LATE and DISCARD
+  interrupts left open until the next reset, and COMMIT interrupts are open once
+  the engine has run. The tests keep such a beam disabled.
+
+Results
+~~~~~~~
+
+We ran ``make test-top`` with these nine tests added to the sixteen above. The
+build takes about 12 minutes on a loaded machine and the 25 runs with their
+checks about 2 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - 24 of 25 pass. ``abort_engine`` fails because a commit that waits while
+       ABORT is written with RUN kept high does not take effect after the abort
+       (COMMIT_BUSY still set 360 cycles later). With RUN low the waiting commit
+       takes effect 220 cycles after the abort
+   * - CFG_C and CFG_QW wait states
+     - 1 when idle, 255 for the first access after reset, 257 during the beam's
+       own commit copy, 1 for the other beam's RAM during a commit; registers 0
+   * - first cycle out of reset
+     - a write completes and a valid beat is taken in the first cycle after each
+       of the six resets; after an abort the next access completes 2 cycles later
+   * - engine
+     - SOLVE_CYCLES 13,164 and SOLVE_DONE seen 13,197 cycles after the window
+       end; a commit made during a SINGLE window had taken effect before the
+       next window started; WINDOW_LATE seen 416 cycles after the window end when RUN was set in the
+       read-out
+   * - cover points
+     - 31 of 31 over the 25 runs

@@ -32,7 +32,7 @@ coverage-top: coverage-hooks
 	mkdir -p $(COVERAGE_BUILD)/dat
 	@if $(MAKE) --no-print-directory test-top BUILD=$(COVERAGE_BUILD) \
 			TB_VFLAGS='$(TB_VFLAGS) $(COVERAGE_FLAGS)' \
-			TB_RUN_ARGS='+verilator+coverage+file+$(COVERAGE_BUILD)/dat/top_$$$${name}_$$$${seed}.dat' \
+			TB_RUN_ARGS='+verilator+coverage+file+$(COVERAGE_BUILD)/dat/top_{name}_{seed}.dat' \
 			> $(COVERAGE_BUILD)/top.out 2>&1; then \
 		echo "test-top ok" >> $(COVERAGE_BUILD)/runs.txt; \
 	else \

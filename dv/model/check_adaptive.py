@@ -24,6 +24,7 @@ WIN_SNAPS = 256
 STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not compared
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
+LATE_SPREAD = 300  # clocks by which one beam's result may precede the last write
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -74,8 +75,8 @@ class Config:
         self.scale = 0
         self.ttd = [0, 0]
         self.f = [0] * 4
-        self.qw = [None] * 64
-        self.c = [None] * 256
+        self.qw = [0] * 64  # the constraint RAMs are cleared after reset
+        self.c = [0] * 256
 
     def copy(self):
         other = Config()
@@ -147,7 +148,7 @@ class BeamState:
         self.banks = [Bank(), Bank()]
         self.live = 0
         self.auto = None  # automatic swap waiting: dict
-        self.flips = []  # (cycle, position) of every expected swap
+        self.flips = []  # every expected swap
 
 
 # WINDOWS AND SOLVES
@@ -182,6 +183,7 @@ class Checker:
         self.figures = []
         self.solve_cycles = self.find_solve_cycles()
         self.solves_all = []
+        self.cycles_by_set = {}
 
     # RESULTS
     def check(self, ok, case):
@@ -195,12 +197,20 @@ class Checker:
         self.figures.append(text)
 
     def find_solve_cycles(self):
+        self.cycle_reads = []
         for cycle in sorted(self.log.apb):
             access = self.log.apb[cycle]
             if not access["write"] and access["addr"] & 0xFFFC == REG["AYB_REG_SOLVE_CYCLES"] \
                     and access["rdata"]:
-                return access["rdata"]
-        return None
+                self.cycle_reads.append((cycle, access["rdata"]))
+        return self.cycle_reads[0][1] if self.cycle_reads else None
+
+    def solve_length(self, end_cycle):
+        """SOLVE_CYCLES of the solve whose window ended in that cycle, as read later."""
+        for cycle, value in self.cycle_reads:
+            if cycle > end_cycle + value:
+                return value
+        return self.solve_cycles if self.solve_cycles else ADAPT_LIMIT
 
     # STATE
     def reset_state(self):
@@ -227,6 +237,7 @@ class Checker:
         self.status_expect = []  # (cycle, status word)
         self.int_events = []  # (bit, cycle, uncertainty)
         self.int_clears = []  # (cycle, mask)
+        self.pending_reads = []
 
     # ENGINE STATE
     def solve_in_flight(self, cycle):
@@ -240,9 +251,6 @@ class Checker:
     def engine_idle(self, cycle):
         return not self.run and self.window is None and not self.start_request \
             and not self.solve_in_flight(cycle)
-
-    def solve_length(self):
-        return self.solve_cycles if self.solve_cycles else ADAPT_LIMIT
 
     # APB
     def apb(self, cycle, access):
@@ -264,7 +272,7 @@ class Checker:
                 self.abort(cycle)
             if data & 1 and not self.run:
                 self.start_request = True
-            if data & 2 and not self.run and not data & 1 and self.window is None \
+            if data & 2 and not self.run and not data & 5 and self.window is None \
                     and not self.solve_in_flight(cycle):
                 self.start_request = True
                 self.single = True
@@ -301,9 +309,7 @@ class Checker:
                     if beam.auto is not None and beam.auto["solve"] is solve:
                         beam.auto = None
                 for b in solve.participants or []:
-                    if solve.done_cycle is not None and cycle >= solve.done_cycle - 200:
-                        # the bank write may have started
-                        self.beams[b].banks[1 - self.beams[b].live].forget()
+                    self.beams[b].banks[1 - self.beams[b].live].forget()
         for b, beam in enumerate(self.beams):
             if beam.auto is not None:
                 beam.auto = None
@@ -328,8 +334,8 @@ class Checker:
         full = access["strb"] == 0xF
         cfg_offsets = (REG["AYB_BEAM_CFG_K"], REG["AYB_BEAM_CFG_SCALE"], REG["AYB_BEAM_CFG_TTD_LO"],
                        REG["AYB_BEAM_CFG_TTD_HI"])
-        is_cfg = offset in cfg_offsets or REG["AYB_BEAM_CFG_F"] <= offset < REG["AYB_BEAM_CFG_F"] + 16 \
-            or offset >= REG["AYB_BEAM_CFG_QW"]
+        is_cfg = offset in cfg_offsets or offset >= REG["AYB_BEAM_CFG_QW"] or \
+            REG["AYB_BEAM_CFG_F"] <= offset < REG["AYB_BEAM_CFG_F"] + 16
         busy_open = any(abs(cycle - c) <= COMMIT_WINDOW for c in beam.commit_done[-2:])
 
         if offset == REG["AYB_BEAM_CTRL"]:
@@ -472,21 +478,47 @@ class Checker:
 
         # automatic swaps
         for b, beam in enumerate(self.beams):
-            auto = beam.auto
-            if auto is None or auto["ready"] is None:
-                continue
-            target = auto["position"]
-            if auto["ready"] < cycle + 1 and position <= target <= position + 1:
-                self.flip(b, cycle, target, "auto", solve=auto["solve"])
-                beam.auto = None
-            elif auto["ready"] < cycle + 1 and position > target:
-                self.flip(b, cycle, position, "auto late", solve=auto["solve"], late=True)
-                beam.auto = None
+            if beam.auto is not None:
+                self.auto_swap(b, cycle, position)
 
         # windows
         self.window_beat(cycle, position, index)
         self.position += 2
         self.counter = (self.counter + 2) & CNT_MASK
+
+    def auto_swap(self, b, cycle, position):
+        """Place an automatic swap, taking its exact point from the output where allowed.
+
+        A beam's result may be complete before the last write of the solve, which
+        SOLVE_CYCLES marks, so a late swap is accepted at lane 0 of any beat from
+        LATE_SPREAD clocks before that write to one clock after it.
+        """
+        beam = self.beams[b]
+        auto = beam.auto
+        target = auto["position"]
+        ready = auto["ready"]
+        out = self.log.outs[b].get(cycle + LATENCY)
+        seen = None
+        if out is not None:
+            for lane in range(2):
+                if (out[1] >> (2 * lane + 1) & 1) != beam.live:
+                    seen = position + lane
+                    break
+        in_reach = cycle >= ready - LATE_SPREAD
+        on_time = seen == target and in_reach
+        late = seen == position and position > target and in_reach and cycle <= ready + 1
+        if on_time or late:
+            self.flip(b, cycle, seen, "auto", solve=auto["solve"], late=late)
+            beam.auto = None
+            return
+        must = (position <= target <= position + 1 and cycle >= ready + 1) or \
+            (position > target and cycle > ready + 1)
+        if must:
+            self.check(False, f"beam {b} solve {auto['solve'].number}: no automatic swap seen "
+                       f"at position {target} or late up to cycle {ready + 1}")
+            point = target if position <= target else position
+            self.flip(b, cycle, point, "auto", solve=auto["solve"], late=point != target)
+            beam.auto = None
 
     def flip(self, b, cycle, position, kind, solve=None, late=False):
         beam = self.beams[b]
@@ -558,9 +590,10 @@ class Checker:
             if solve.end_cycle is not None and solve.participants is None and \
                     cycle == solve.end_cycle + 2:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
-                solve.done_cycle = solve.end_cycle + self.solve_length()
-            # result complete
-            if solve.done_cycle == cycle and solve.result is None:
+                solve.done_cycle = solve.end_cycle + self.solve_length(solve.end_cycle)
+                self.compute_solve(solve)
+            # last result written
+            if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
                 self.finish_solve(solve, cycle)
 
     def config_point(self, solve, cycle):
@@ -570,8 +603,7 @@ class Checker:
         solve.config_cycle = cycle
         solve.configs = [beam.committed.copy() for beam in self.beams]
 
-    def finish_solve(self, solve, cycle):
-        self.event(REG["AYB_INT_SOLVE_DONE"], cycle)
+    def compute_solve(self, solve):
         models = [cfg.model() for cfg in solve.configs]
         parts = [b in solve.participants for b in range(2)]
         if any(parts[b] and models[b] is None for b in range(2)):
@@ -591,7 +623,10 @@ class Checker:
             beam = self.beams[b]
             beam.banks[1 - beam.live].load(solve.result.beams[b])
             target = solve.end_position + solve.swap_offset
-            beam.auto = {"solve": solve, "position": target, "ready": cycle}
+            beam.auto = {"solve": solve, "position": target, "ready": solve.done_cycle}
+
+    def finish_solve(self, solve, cycle):
+        self.event(REG["AYB_INT_SOLVE_DONE"], cycle)
         self.status_expect.append((cycle, solve.result.status_word()))
         if solve.result.shared_fault:
             self.event(REG["AYB_INT_SOLVE_FAULT"], cycle)
@@ -614,7 +649,6 @@ class Checker:
             return
         in_reset = StreamModel(log).reset_cycles()
         self.reset_state()
-        self.pending_reads = []
         was_reset = True
         epochs = []
         for cycle in range(log.end + 1):
@@ -649,7 +683,6 @@ class Checker:
 
     # CHECKS
     def check_epoch(self, epoch):
-        self.pending_reads = []
         for solve in epoch["solves"]:
             self.check_solve(solve, epoch)
         for b in range(2):
@@ -668,9 +701,17 @@ class Checker:
                        f"solve {solve.number}: window ended but the run stopped before its result")
             return
         result = solve.result
+        causes = [r.cause if r else None for r in result.beams]
+        x_re, x_im = epoch["x"]
+        span = slice(max(0, solve.start_position - 3), solve.end_position + 1)
+        clipped = scenario.saturated_fraction(x_re[:, span], x_im[:, span])
+        if self.scn is not None and self.scn.full_scale:
+            self.check(clipped > 0.01, f"solve {solve.number}: only {100 * clipped:.2f}% of the "
+                       f"window's samples at full scale")
         self.figure(f"solve {solve.number}: window {solve.start_position}..{solve.end_position}, "
                     f"taking part {solve.participants}, shared fault {result.shared_fault} "
-                    f"pivot {result.pivot}, causes {[r.cause if r else None for r in result.beams]}")
+                    f"pivot {result.pivot}, causes {causes}, {100 * clipped:.1f}% of samples "
+                    f"at full scale")
         if self.scn is None:
             return
         r_re, r_im = solve.sums
@@ -789,10 +830,14 @@ class Checker:
                 self.check(seen == expected, f"SOLVE_STATUS read in cycle {cycle}: "
                            f"0x{seen:08x}, expected 0x{expected:08x}")
             elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
-                if seen:
+                done = [s for s in solves if s.done_cycle is not None and not s.aborted and
+                        s.done_cycle + STATE_WINDOW <= cycle]
+                if seen and done:
+                    key = tuple(done[-1].participants)
+                    first = self.cycles_by_set.setdefault(key, seen)
                     self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
-                    self.check(seen == self.solve_cycles,
-                               f"SOLVE_CYCLES {seen} differs from {self.solve_cycles}")
+                    self.check(seen == first, f"SOLVE_CYCLES {seen} differs from {first} for "
+                               f"the same beams taking part {list(key)}")
             elif addr == REG["AYB_REG_WIN_END_LO"]:
                 ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
                 if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):

@@ -13,6 +13,7 @@ module ayb_tb;
   localparam int SRC_ZERO = 0;
   localparam int SRC_RANDOM = 1;
   localparam int SRC_PLANT = 2;
+  localparam int SRC_FILE = 3;
 
   // DUT PORTS
   logic          clk = 1'b0;
@@ -129,6 +130,7 @@ module ayb_tb;
         case (source_kind)
           SRC_RANDOM: data[64*e+32*lane+:32] = {random_sample(), random_sample()};
           SRC_PLANT:  data[64*e+32*lane+:32] = frontend.lane_sample(e, plant_time + longint'(lane));
+          SRC_FILE: data[64*e+32*lane+:32] = adapt_file_sample(e, plant_time + longint'(lane));
           default:    data[64*e+32*lane+:32] = 32'h0;
         endcase
       end
@@ -424,6 +426,9 @@ module ayb_tb;
   endtask
 
   `include "ayb_tb_tests.svh"
+  `include "ayb_tb_adaptive.svh"
+  `include "ayb_tb_regs.svh"
+  `include "ayb_tb_directed.svh"
 
   // MAIN
   initial begin

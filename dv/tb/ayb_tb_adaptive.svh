@@ -41,7 +41,7 @@ task automatic adapt_load(string name);
     finish_run();
   end
   path = {adapt_dir, "/", name, ".stim"};
-  fd = $fopen(path, "r");
+  fd   = $fopen(path, "r");
   if (fd == 0) begin
     fail($sformatf("cannot open %s", path));
     finish_run();
@@ -51,8 +51,8 @@ task automatic adapt_load(string name);
   source_kind = SRC_FILE;
   gap_permille = 0;
   mismatch_permille = 0;
-  measure($sformatf("adaptive scenario %s, %0d beats, LOADING 0x%08h", name, adapt_beats,
-                    adapt_loading));
+  measure($sformatf(
+          "adaptive scenario %s, %0d beats, LOADING 0x%08h", name, adapt_beats, adapt_loading));
 endtask
 
 // CONFIGURATION
@@ -129,8 +129,9 @@ task automatic adapt_start(bit run);
   wr(AYB_REG_ENGINE_CTRL, run ? 32'h1 : 32'h2);
   adapt_start_index = (last_index - 2 * longint'(last_beat_cycle - apb_done_cycle)) &
       64'hFFFF_FFFF_FFFF;
-  measure($sformatf("window start requested in cycle %0d, start index %0d", apb_done_cycle,
-                    adapt_start_index));
+  measure($sformatf(
+          "window start requested in cycle %0d, start index %0d", apb_done_cycle, adapt_start_index
+          ));
 endtask
 
 function automatic longint unsigned adapt_end_index(int window, int interval);
@@ -178,7 +179,7 @@ endtask
 // After a solve: both swaps, then the live banks with some output in between
 task automatic adapt_collect(logic [1:0] beams);
   for (int b = 0; b < AYB_NUM_BEAM; b++)
-  if (beams[b]) adapt_wait_int(AYB_INT_BEAM0_SWAP + b, $sformatf("swap of beam %0d", b));
+    if (beams[b]) adapt_wait_int(AYB_INT_BEAM0_SWAP + b, $sformatf("swap of beam %0d", b));
   tick(64);
   for (int b = 0; b < AYB_NUM_BEAM; b++) if (beams[b]) adapt_read_bank(b, 1'b1);
   rd_only(AYB_REG_INT_STATUS);
@@ -248,17 +249,23 @@ endtask
 // rewrites the pending quiescent set meanwhile, and the fallback must copy the
 // committed one.
 task automatic test_adapt_fallback_qw();
+  logic [31:0] status;
+  int rounds = 0;
   max_cycles = 90000;
   adapt_setup("adapt_dead", "main", 2'b11, AYB_SWAP_OFFSET_MAX);
   wr(AYB_REG_LOADING, 32'h0);
   adapt_start(1'b0);
   adapt_wait_window_end();
-  for (int round = 0; round < 12; round++) begin
+
+  // rewrite the pending quiescent sets until the solve and its copy are done
+  do begin
     for (int b = 0; b < AYB_NUM_BEAM; b++)
     for (int i = 0; i < AYB_NUM_DOF; i++)
     wr(beam_addr(b, AYB_BEAM_CFG_QW + 16'(4 * i)), rng.bits32());
-    rd_only(AYB_REG_ENGINE_STATUS);
-  end
+    rd(AYB_REG_INT_STATUS, status);
+    rounds++;
+  end while (!status[AYB_INT_SOLVE_DONE] && rounds < 100);
+  measure($sformatf("%0d rounds of pending quiescent writes during the solve", rounds));
   adapt_wait_solve();
   adapt_collect(2'b11);
   for (int i = 0; i < AYB_NUM_DOF; i += 7) rd_only(beam_addr(1, AYB_BEAM_CFG_QW + 16'(4 * i)));
@@ -374,7 +381,9 @@ task automatic test_adapt_abort();
   adapt_start(1'b0);
   adapt_wait_window_end();
   tick(int'(solve_cycles) - 400);
-  do rd(AYB_REG_ENGINE_STATUS, data); while (!data[AYB_ENG_ST_WRITE_BIT] && data[AYB_ENG_ST_SOLVE_BIT]);
+  do
+    rd(AYB_REG_ENGINE_STATUS, data);
+  while (!data[AYB_ENG_ST_WRITE_BIT] && data[AYB_ENG_ST_SOLVE_BIT]);
   if (!data[AYB_ENG_ST_WRITE_BIT]) fail("bank write of the solve not seen in ENGINE_STATUS");
   wr(AYB_REG_ENGINE_CTRL, 32'h4);
   adapt_wait_int(AYB_INT_ABORT_DONE, "ABORT_DONE after an abort in the bank write", 200);
@@ -488,9 +497,15 @@ endtask
 
 // WRITES AFTER A COMMIT REQUEST ARE REFUSED UNTIL IT TAKES EFFECT
 task automatic test_adapt_commit_rules();
-  logic [15:0] targets[7] = '{AYB_BEAM_CFG_K, AYB_BEAM_CFG_SCALE, AYB_BEAM_CFG_TTD_LO,
-                              AYB_BEAM_CFG_TTD_HI, AYB_BEAM_CFG_F + 16'h4,
-                              AYB_BEAM_CFG_QW + 16'h14, AYB_BEAM_CFG_C + 16'h11C};
+  logic [15:0] targets[7] = '{
+      AYB_BEAM_CFG_K,
+      AYB_BEAM_CFG_SCALE,
+      AYB_BEAM_CFG_TTD_LO,
+      AYB_BEAM_CFG_TTD_HI,
+      AYB_BEAM_CFG_F + 16'h4,
+      AYB_BEAM_CFG_QW + 16'h14,
+      AYB_BEAM_CFG_C + 16'h11C
+  };
   logic [31:0] data;
   bit err;
   max_cycles = 120000;
@@ -526,7 +541,7 @@ endtask
 task automatic test_adapt_preset();
   longint unsigned preset;
   max_cycles = 90000;
-  adapt_setup("adapt_i2", "main", 2'b11, 20000);
+  adapt_setup("adapt_i2", "main", 2'b11, AYB_SWAP_OFFSET_MAX);
   adapt_start(1'b0);
   adapt_wait_window_end();
   tick(1500);
@@ -548,7 +563,7 @@ task automatic test_adapt_arm_cancel();
   adapt_setup("adapt_i2", "main", 2'b01, 0);
   adapt_start(1'b0);
   for (int i = 0; i < AYB_NUM_DOF / 2; i++)
-  wr(beam_addr(1, AYB_BEAM_SHADOW_W + 16'(4 * i)), random_weight(14));
+    wr(beam_addr(1, AYB_BEAM_SHADOW_W + 16'(4 * i)), random_weight(14));
   arm(1, tb_count + 64'd6000);
   adapt_mode(1, 1'b1);
   rd_only(beam_addr(1, AYB_BEAM_STATUS));

@@ -580,6 +580,21 @@ task automatic run_test(string name);
     "shift_release": test_shift_release();
     "counter_wrap": test_counter_wrap();
     "adaptive_rules": test_adaptive_rules();
-    default: fail($sformatf("unknown test '%s'", name));
+    "regs_map": test_regs_map();
+    "regs_strobe": test_regs_strobe();
+    "regs_refuse": test_regs_refuse();
+    "regs_live": test_regs_live();
+    "int_sources": test_int_sources();
+    "int_engine": test_int_engine();
+    "reset_alone": test_reset_alone();
+    "reset_solve": test_reset_solve();
+    "abort_engine": test_abort_engine();
+    "round_floor": test_round_floor();
+    "scale_strobe": test_scale_strobe();
+    default: begin
+      bit known;
+      run_adaptive_test(name, known);
+      if (!known) fail($sformatf("unknown test '%s'", name));
+    end
   endcase
 endtask

@@ -3,6 +3,9 @@ TB_BIN := $(TB_BUILD)/obj/ayb_tb
 TB_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 TB_SOURCES := dv/tb/ayb_tb_pkg.sv $(TB_CHECKERS) dv/tb/ayb_tb.sv
 TB_JOBS ?= 2
+TB_PAR ?= $(shell nproc)
+ADAPT_DIR := $(TB_BUILD)/adaptive
+ADAPT_STAMP := $(ADAPT_DIR)/adapt_i3.info
 
 # test:seed
 TB_TESTS := \
@@ -17,37 +20,42 @@ TB_TESTS := \
 	shift_release:1 \
 	counter_wrap:1 \
 	adaptive_rules:1
+TB_TESTS += \
+	adapt_sinr1:1 adapt_sinr2:1 adapt_sinr3:1 \
+	adapt_time:1 adapt_kseq:1 \
+	adapt_fallback_qw:1 adapt_dead:1 adapt_full:1 \
+	adapt_swap_last:1 adapt_reset:1 adapt_abort:1 adapt_reconfig:1 \
+	adapt_ttd_refuse:1 adapt_commit_window:1 adapt_commit_rules:1 \
+	adapt_preset:1 adapt_arm_cancel:1 adapt_partial_update:1
+TB_TESTS += regs_map:1 regs_strobe:1 regs_refuse:1 regs_live:1 int_sources:1 int_engine:1 reset_alone:1 reset_solve:1 abort_engine:1
+TB_TESTS += round_floor:1 scale_strobe:1
 
 # Warnings do not stop this build: make lint holds the RTL to -Wall, and the
-# testbench build leaves them in build.log. The runs are short, so the C++ is
-# compiled at -O1 to keep the build time down.
+# testbench build leaves them in build.log. Verilator inlines every test task
+# into one coroutine of some 300,000 lines, which takes gcc over 20 minutes at
+# -O1, so the C++ is compiled at -O0.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ps/1ps --top-module ayb_tb -Irtl/include -Idv/tb -Wno-fatal \
-	-MAKEFLAGS OPT_FAST=-O1
+	-MAKEFLAGS OPT_FAST=-O0
 
-TEST_TARGETS += test-top
+TEST_TARGETS += test-model-adaptive test-top
 
-.PHONY: test-top tb-build
+.PHONY: test-top tb-build test-model-adaptive
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SOURCES) dv/tb/ayb_tb_tests.svh $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
+$(TB_BIN): $(TB_SOURCES) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
 	mkdir -p $(TB_BUILD)
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ayb_tb -F $(RTL_F) $(TB_SOURCES) \
 		> $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
-test-top: $(TB_BIN)
-	@failed=0; logs=""; \
-	for entry in $(TB_TESTS); do \
-		name=$${entry%%:*}; seed=$${entry##*:}; \
-		log=$(TB_BUILD)/$${name}_$${seed}.log; \
-		if ! timeout 300 $(TB_BIN) +TEST=$$name +SEED=$$seed +LOG=$$log \
-			+verilator+rand+reset+2 +verilator+seed+$$seed > $(TB_BUILD)/$${name}_$${seed}.out 2>&1; then \
-			echo "FAIL $$name seed $$seed: simulation ended with an error"; \
-			grep -m 5 -E "Error|ERROR|Assertion" $(TB_BUILD)/$${name}_$${seed}.out | sed 's/^/    /'; \
-			failed=1; \
-		fi; \
-		logs="$$logs $$log"; \
-	done; \
-	$(PYTHON) dv/model/check_stream.py -v $$logs || failed=1; \
-	exit $$failed
+test-top: $(TB_BIN) $(ADAPT_STAMP)
+	$(PYTHON) dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
+		--adapt-dir $(ADAPT_DIR) --run-args '$(TB_RUN_ARGS)' -v $(TB_TESTS)
+
+# ADAPTIVE SCENARIOS
+$(ADAPT_STAMP): dv/model/ayb_model/scenario.py dv/model/check_adaptive.py
+	$(PYTHON) dv/model/check_adaptive.py --generate $(ADAPT_DIR)
+
+test-model-adaptive:
+	$(PYTHON) dv/model/test_model_adaptive.py

@@ -52,6 +52,7 @@ class Scenario:
     configs: dict  # variant name -> [beam 0 setup, beam 1 setup]
     loading_ratio: float = 3.0  # loading over the noise power
     dead_element: int = -1
+    full_scale: bool = False  # the interferer must saturate the samples
 
     def loading_register(self):
         if self.loading_ratio == 0.0:
@@ -123,12 +124,6 @@ def generate(scn):
         x_re[scn.dead_element] = 0
         x_im[scn.dead_element] = 0
     return x_re, x_im
-
-
-def extend(x_re, x_im, positions):
-    """The stimulus repeats its period, so a long run sees it again."""
-    reps = -(-positions // x_re.shape[1])
-    return np.tile(x_re, (1, reps))[:, :positions], np.tile(x_im, (1, reps))[:, :positions]
 
 
 def saturated_fraction(x_re, x_im):
@@ -223,7 +218,8 @@ def regmap(path=REGMAP_PATH):
             text = found.group(2).strip().replace("_", "")
             based = re.fullmatch(r"\d*'([hdb])([0-9a-fA-F]+)", text)
             if based:
-                values[found.group(1)] = int(based.group(2), {"h": 16, "d": 10, "b": 2}[based.group(1)])
+                radix = {"h": 16, "d": 10, "b": 2}[based.group(1)]
+                values[found.group(1)] = int(based.group(2), radix)
             elif re.fullmatch(r"\d+", text):
                 values[found.group(1)] = int(text)
     return values
@@ -251,7 +247,8 @@ def config_writes(setup, beam):
         value = f_int[j] if j < setup.num_cons else 0
         writes.append((base + reg["AYB_BEAM_CFG_F"] + 4 * j, pack_word(value.real, value.imag)))
     for i in range(cov.NUM_DOF):
-        writes.append((base + reg["AYB_BEAM_CFG_QW"] + 4 * i, pack_word(q_int[i].real, q_int[i].imag)))
+        writes.append((base + reg["AYB_BEAM_CFG_QW"] + 4 * i,
+                       pack_word(q_int[i].real, q_int[i].imag)))
     for j in range(setup.num_cons):
         for i in range(cov.NUM_DOF):
             value = c_int[i, j]
@@ -328,7 +325,7 @@ CASES = {
     "adapt_full": Scenario(
         name="adapt_full", seed=105, length=1 << 16, noise_power=NOISE,
         interferers=[Source(30.0, 250.0, FULL_SCALE)],
-        configs={"main": _beams(1, 2)}, loading_ratio=3.0),
+        configs={"main": _beams(1, 2)}, full_scale=True),
 }
 
 

@@ -13,6 +13,7 @@ EVENT_WINDOW = 24  # clocks from a port event to its sticky status bit
 SWAP_WINDOW = 3  # clocks around a swap in which bank state reads are open
 SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
 COMMIT_WINDOW = 450  # a commit may keep COMMIT_BUSY this long
+COMMIT_COPY_MIN = 250  # an idle commit copies for 257 cycles, so it is still busy this long
 
 # REGISTER MAP
 REG_ID = 0x000
@@ -80,7 +81,7 @@ COVER_POINTS = (
     "reset_in_traffic", "access_first_cycle", "beat_first_cycle", "shadow_write_going_live",
     "shadow_write_held", "shadow_write_refused", "arm_refused", "arm_cancel", "commit_refused",
     "commit_accepted", "enable_mid_stream", "partial_strobe", "unprivileged_write",
-    "status_clear",
+    "status_clear", "clear_in_event_clock",
 )
 
 
@@ -185,24 +186,47 @@ def parse_log(path):
 class Sticky:
     """One sticky status bit whose set time is known to within EVENT_WINDOW."""
 
-    def __init__(self):
+    def __init__(self, lead=0):
         self.certain_from = None
         self.last_event = None
         self.open = False
+        self.lead = lead  # clocks by which the bit may precede the logged event
+        self.recent = set()
+        self.clear_cycle = None
 
     def event(self, cycle):
         if self.certain_from is None:
             self.certain_from = cycle + EVENT_WINDOW
         self.last_event = cycle
+        self.recent.add(cycle)
+        if len(self.recent) > 4 * (EVENT_WINDOW + LATENCY):
+            self.recent = {c for c in self.recent if c > cycle - 2 * (EVENT_WINDOW + LATENCY)}
 
     def clear(self, cycle):
         recent = self.last_event is not None and cycle - self.last_event <= EVENT_WINDOW
         self.certain_from = None
         self.open = recent
+        self.clear_cycle = cycle
+
+    def held(self):
+        """True when an event surely fired in the clock of the last clear.
+
+        Events in every clock from EVENT_WINDOW before the clear up to the clear
+        (plus the lead) put one event in the clear clock whatever the delay.
+        """
+        if self.clear_cycle is None:
+            return False
+        first = self.clear_cycle - EVENT_WINDOW
+        return all(c in self.recent for c in range(first, self.clear_cycle + self.lead + 1))
+
+    def held_now(self, cycle):
+        return self.open and cycle > self.clear_cycle and self.held()
 
     def expect(self, cycle):
         """Return 1, 0 or None (either value allowed)."""
         if self.certain_from is not None and cycle >= self.certain_from:
+            return 1
+        if self.held_now(cycle):
             return 1
         if self.open or self.certain_from is not None:
             return None
@@ -232,8 +256,8 @@ class BeamConfig:
         self.scale = 0
         self.ttd = [0, 0]
         self.f = [0] * 4
-        self.qw = [None] * NUM_DOF
-        self.c = [None] * 256
+        self.qw = [0] * NUM_DOF  # the constraint RAMs are cleared after reset
+        self.c = [0] * 256
 
     def copy(self):
         other = BeamConfig()
@@ -264,7 +288,9 @@ class Beam:
         self.pending = BeamConfig()
         self.committed = BeamConfig()
         self.commit_cycle = None
+        self.commit_idle = False
         self.arm_cycle = None
+        self.engine_owned = False  # adaptive while the engine ran: banks no longer modelled
 
 
 # MODEL
@@ -284,7 +310,7 @@ class StreamModel:
         self.cal = [0x00004000] * NUM_ELEM
         self.align = [0] * NUM_ELEM
         self.int_enable = 0
-        self.status = [Sticky() for _ in range(INT_W)]
+        self.status = [Sticky(LATENCY if bit in INT_OVERFLOW else 0) for bit in range(INT_W)]
         self.elem_sat = [Sticky() for _ in range(NUM_ELEM)]
         self.counter = 0
         self.counter_hold = 0
@@ -468,6 +494,11 @@ class StreamModel:
             expect = sticky.expect(cycle)
             if self.engine_used and bit in ENGINE_BITS:
                 expect = None
+            if self.engine_used and bit in INT_COMMIT:
+                expect = None
+            for b, beam in enumerate(self.beams):
+                if beam.engine_owned and bit in (INT_SWAP[b], INT_LATE[b], INT_DISCARD[b]):
+                    expect = None
             if expect is None:
                 open_mask |= 1 << bit
             elif expect:
@@ -495,6 +526,8 @@ class StreamModel:
                 return 0, 0, 0, None
             if offset == REG_INT_STATUS:
                 value, open_mask = self.int_expect(cycle)
+                if any(sticky.held_now(cycle) for sticky in self.status):
+                    self.cover["clear_in_event_clock"] += 1
                 return 0, value, open_mask, None
             if offset == REG_INT_ENABLE:
                 return 0, self.int_enable, 0, None
@@ -520,7 +553,7 @@ class StreamModel:
                 return 0, self.loading, 0, None
             return 1, 0, 0, None
         beam = self.beams[unit]
-        near = self.swap_near(beam, cycle)
+        near = self.swap_near(beam, cycle) or beam.engine_owned
         bank_open = 0xFFFFFFFF if near else 0
         live = beam.banks[beam.live]
         shadow = beam.banks[1 - beam.live]
@@ -539,6 +572,8 @@ class StreamModel:
                 open_mask |= 0x8
             if self.engine_used:
                 open_mask |= 0x4
+            if beam.engine_owned:
+                open_mask |= 0x2D
             return 0, value, open_mask, None
         if offset == B_ARM_LO:
             return 0, beam.arm_read, 0, None
@@ -620,6 +655,8 @@ class StreamModel:
                 self.run = data & 1
                 if data & 0x7:
                     self.engine_used = True
+                    for beam in self.beams:
+                        beam.engine_owned |= bool(beam.adaptive)
                 return 0, False
             if offset == REG_INT_STATUS:
                 if data & mask:
@@ -674,6 +711,7 @@ class StreamModel:
                 self.cover["enable_mid_stream"] += 1
             beam.enable = value & 1
             beam.adaptive = adaptive
+            beam.engine_owned |= bool(adaptive) and self.engine_used
             return 0, False
         if offset == B_ARM_HI:
             beam.arm_hi = merge(beam.arm_hi, 0xFFFF)
@@ -726,6 +764,8 @@ class StreamModel:
 
         # pending configuration
         busy_open = beam.commit_cycle is not None
+        busy_sure = (busy_open and beam.commit_idle and not self.engine_used
+                     and cycle - beam.commit_cycle < COMMIT_COPY_MIN)
         if offset == B_CFG_COMMIT:
             if strb == 0:
                 return 0, False
@@ -733,6 +773,8 @@ class StreamModel:
                 return 1, False
             if not data & 1:
                 return 0, busy_open
+            if busy_sure:
+                return 1, False
             if not beam.pending.ttd_equal():
                 self.cover["commit_refused"] += 1
                 return 1, busy_open
@@ -740,9 +782,11 @@ class StreamModel:
             if busy_open or self.engine_used:
                 # the commit point is not modelled while the engine runs
                 beam.commit_cycle = cycle
+                beam.commit_idle = False
                 return 0, True
             beam.committed = beam.pending.copy()
             beam.commit_cycle = cycle
+            beam.commit_idle = True
             self.status[INT_COMMIT[b]].event(cycle)
             return 0, False
         ram = offset >= B_CFG_QW
@@ -751,6 +795,8 @@ class StreamModel:
                 return 0, busy_open
             if not full:
                 return 1, busy_open
+        if busy_sure and strb != 0:
+            return 1, False
         pending = beam.pending
         if offset == B_CFG_K:
             value = merge(pending.k, 0x7)

@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+"""Runs top-level tests in parallel and checks their port logs with the model."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+
+MODEL = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model")
+
+
+def simulate(args, entry):
+    name, seed = entry.split(":")
+    log = os.path.join(args.out, f"{name}_{seed}.log")
+    out = os.path.join(args.out, f"{name}_{seed}.out")
+    if os.path.exists(log):
+        os.remove(log)
+    command = [args.bin, f"+TEST={name}", f"+SEED={seed}", f"+LOG={log}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if args.adapt_dir:
+        command.append(f"+ADAPT_DIR={args.adapt_dir}")
+    command += args.run_args.format(name=name, seed=seed).split()
+    try:
+        with open(out, "w") as handle:
+            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=args.timeout).returncode
+        error = None if code == 0 else f"simulation ended with code {code}"
+    except subprocess.TimeoutExpired:
+        error = f"simulation still running after {args.timeout} s"
+    if error:
+        with open(out) as handle:
+            lines = [line.rstrip() for line in handle
+                     if re.search(r"Error|ERROR|Assertion|Fatal", line)][:5]
+        error = "\n".join([error] + [f"    {line}" for line in lines])
+    return name, seed, log, error
+
+
+def check(script, logs, verbose):
+    command = [sys.executable, os.path.join(MODEL, script)] + (["-v"] if verbose else []) + logs
+    result = subprocess.run(command, capture_output=True, text=True)
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--bin", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--run-args", default="", help="extra plusargs, {name} and {seed} expand")
+    parser.add_argument("--adapt-dir", default="")
+    parser.add_argument("-v", "--verbose", action="store_true")
+    parser.add_argument("tests", nargs="+", help="name:seed")
+    args = parser.parse_args()
+
+    # SIMULATIONS
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        runs = list(pool.map(lambda entry: simulate(args, entry), args.tests))
+
+    failed = set()
+    for name, seed, _, error in runs:
+        if error:
+            print(f"FAIL {name} seed {seed}: {error}")
+            failed.add((name, seed))
+
+    # MODEL CHECKS
+    # The streaming checker takes every log at once, so that it can count the
+    # test plan's cover points over the whole set.
+    stream = [run for run in runs if not run[0].startswith("adapt_")]
+    adaptive = [run for run in runs if run[0].startswith("adapt_")]
+    if stream:
+        ok, text = check("check_stream.py", [run[2] for run in stream], args.verbose)
+        print(text, end="")
+        for name, seed, _, _ in stream:
+            if re.search(rf"^PASS {re.escape(name)} seed {seed}:", text, re.M) is None:
+                failed.add((name, seed))
+        if not ok and not failed:
+            failed.add(("check_stream", "-"))
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda run: check("check_adaptive.py", [run[2]], args.verbose),
+                                adaptive))
+    for (name, seed, _, _), (ok, text) in zip(adaptive, results):
+        print(text, end="")
+        if not ok:
+            failed.add((name, seed))
+
+    passed = len(runs) - len({(n, s) for n, s in failed if n != "check_stream"})
+    print(f"top level: {passed} passed, {len(runs) - passed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
