@@ -1,0 +1,153 @@
+Formal verification
+===================
+
+We prove with SymbiYosys the properties that simulation reaches least easily:
+ownership of the weight banks and of the configuration store, swaps that are
+neither lost nor doubled, one effect per host access, and the hand-over of a
+covariance window to the solver. Each property group has its own ``.sby`` file in
+``formal/`` and a harness ``formal/<unit>_props.sv``. The harness is bound into
+the real unit RTL at full size, and a small formal top leaves the unit's data
+outputs open so that the wide banks, RAM contents and the MAC datapath drop out of
+the model.
+
+The Yosys front end takes immediate assertions and single-expression clocked
+assertions only, so the harnesses are written that way. The same properties are
+written again as concurrent SVA in ``dv/checkers/ayb_formal_mirror_chk.sv``,
+bound to the same units, and run in every top-level test. Assumptions of a harness
+about its neighbours are assertions in the mirror, so the top-level tests check
+that the real neighbours keep them. The APB host rules that the register-file
+group assumes are asserted by the top-level port checker.
+
+Running
+-------
+
+``make formal`` runs every ``formal/*.sby`` in turn, each in
+``$(BUILD)/formal/<name>``, and prints one line per file with its result and run
+time. A failed proof, an undecided induction, a tool error or a run past
+``FORMAL_TIMEOUT`` (600 s) fails the target. A proof starts from reset. The
+register-file group leaves the raw reset free after that, and the other groups
+hold it high, so reset in mid-operation of those units is left to simulation.
+
+Properties
+----------
+
+Every group is a full proof: k-induction with the depth given, or PDR, which
+needs no depth. Helper assertions that only make the induction close are listed
+with their group and are proved like the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 14 16
+
+   * - group
+     - properties
+     - kind
+     - result
+   * - ``ayb_wbank``
+     - A bank is never written while a tag in stages 2 to 8 selects it. The live
+       bank is never written. A shadow write comes from the host only while the
+       beam is manual and from the engine only while the beam is adaptive with an
+       automatic swap pending and no abort. A host write to an adaptive beam's
+       shadow is refused. A manual beam swaps at exactly the first sample whose
+       index is at or past the armed index (lane 1 when that is the index
+       itself), once per arm, with LATE when the index was not hit. An adaptive
+       beam swaps once per window end, at SWAP_OFFSET samples after the window's
+       last snapshot, or at lane 0 of the first valid beat after the result is
+       complete if that sample has passed (late). The live bit flips only with
+       a swap, and both tags follow it. The sample counter stays even.
+     - k-induction, depth 10
+     - pass, 11 s
+   * - ``ayb_cfg_store``
+     - While a commit waits, every write to that beam's pending configuration or
+       commit register is refused and the pending copy does not change. Every
+       accepted commit takes effect exactly once, COMMIT_BUSY is high exactly
+       until then, and the committed copy changes only then. When it takes
+       effect the committed copy equals the pending one (flop fields in full, one
+       free quiescent word standing for all 64). The engine never reads a beam
+       while that beam's commit copy starts or runs.
+     - k-induction, depth 3
+     - pass, 45 s
+   * - ``ayb_cfg_clear``
+     - The engine never reads the committed constraint RAM during the clear in
+       the 256 cycles after reset.
+     - k-induction, depth 6
+     - **fail**, 1 s
+   * - ``ayb_regs``
+     - PREADY is low while the block is in reset and until the raw reset has been
+       high at two rising edges, and a register access completes in the first
+       cycle after that. A request on a unit's host port carries the APB request
+       unchanged, holds still until the unit answers, is answered in the cycle
+       that completes the APB access and is gone in the next, so each access has
+       one write effect. PSLVERR comes only with PREADY, the two host ports are
+       never selected together, and no setting changes except in the cycle after
+       an accepted write.
+     - k-induction, depth 4
+     - pass, 2 s
+   * - ``ayb_cov``
+     - While a finished window is handed over (``cov_win_ready`` high) the
+       accumulator RAM sees no write-back and no pass read, and no window
+       starts. Every row request while handed over reads that row in the next
+       cycle and gives exactly one ``cov_rd_valid`` two cycles after the request.
+       No other ``cov_rd_valid`` is given.
+     - PDR
+     - pass, 5 s
+
+The whole target ran in 64 s on a shared machine. Run times vary with load.
+
+With the mirror checker bound, ``make test-top`` ran all 25 top-level tests and
+no mirror assertion fired. One test (``abort_engine``) failed on its own check
+that a commit waiting at an abort with RUN kept takes effect, which none of the
+properties above covers.
+
+Assumptions
+-----------
+
+* Weight bank: the window-end pulse follows a valid beat in s1, and
+  SWAP_OFFSET stays within the specification's limit. The solver, the host port
+  and every other input are free.
+* Configuration store: the engine reads the committed set only after a
+  configuration point it asked for has been granted (``cfg_apply_done``) and
+  before its next request, never while it signals idle, and an idle engine
+  drops its request. The host port is free.
+* Register file: the host follows APB4 (setup then access, the request held
+  until PREADY, PENABLE low after completion). The units' answers are free, so
+  any number of wait states is covered.
+* Covariance estimator: ``pst_valid_s6`` is ``ing_beat_valid_s1`` five cycles
+  later. Commands, release and row requests are free.
+
+Helper assertions
+-----------------
+
+* Weight bank: the scheduler's arm index, arm holding register, result flag and
+  remaining distance agree with the harness model, and the latched offset is
+  within the limit.
+* Configuration store: a running copy or a pending take belongs to a busy beam,
+  a request of the engine is waiting in the store, and while the engine holds
+  a grant no copy runs and no take is pending.
+* Covariance estimator: PDR finds its own invariant, so none are needed. The
+  harness still states that a handed-over window has an empty pass pipeline.
+
+Findings
+--------
+
+The engine can read the committed constraint RAM while the RAMs are being
+cleared after reset. A host that sets ENGINE_CTRL.RUN within about 250 cycles of
+reset release gets a window start, the configuration point is granted at once
+because no commit is pending, and the constraint prefetch reads column 0 while
+the clear owns the RAM port. The read is dropped by the RAM, so the prefetch gets
+the stale RAM output instead of the zeros of the reset configuration. The
+counterexample is three cycles long: ``cfg_apply_req`` in the first cycle out of
+reset, ``cfg_apply_done`` in the next, and ``cfg_rd_en`` with ``cfg_rd_sel`` low
+while ``init_active`` is high. Holding ``cfg_apply_done`` low while the clear runs
+removes it, and the group then passes.
+
+Not covered
+-----------
+
+* Data correctness (bank contents, covariance sums, the committed constraint
+  RAM word by word) is left to the reference-model tests.
+* The bound of 260 cycles for a commit on an idle engine and the bound on
+  solver progress are not proved. Note that a commit accepted during the clear
+  after reset waits for the clear, so it can take up to about 520 cycles.
+* Reset in mid-operation and the timing of status bits are checked in simulation
+  only.

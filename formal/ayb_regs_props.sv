@@ -1,0 +1,286 @@
+// Formal properties of the register file's APB side and its host ports.
+module ayb_regs_props (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         psel,
+    input wire         penable,
+    input wire         pwrite,
+    input wire [ 15:0] paddr,
+    input wire [ 31:0] pwdata,
+    input wire [  3:0] pstrb,
+    input wire [  2:0] pprot,
+    input wire         pready,
+    input wire         pslverr,
+    input wire         reg_wb_sel,
+    input wire         reg_wb_write,
+    input wire [ 15:0] reg_wb_addr,
+    input wire [ 31:0] reg_wb_wdata,
+    input wire [  3:0] reg_wb_strb,
+    input wire         wb_reg_ready,
+    input wire         reg_sol_sel,
+    input wire         reg_sol_write,
+    input wire [ 15:0] reg_sol_addr,
+    input wire [ 31:0] reg_sol_wdata,
+    input wire [  3:0] reg_sol_strb,
+    input wire         sol_reg_ready,
+    input wire [669:0] settings        // every setting driven to the units
+);
+
+  `include "ayb_regmap.vh"
+
+  reg f_past = 1'b0;
+
+  always @(posedge clk) begin
+    f_past <= 1'b1;
+  end
+
+  // APB4 HOST
+  // Setup is followed by access, and an access holds its request until PREADY.
+  // A reset of the block abandons the access in flight.
+  wire f_access = psel && penable;
+
+  always @(posedge clk) begin
+    assume (!penable || psel);
+    if (f_past && rst_n && $past(rst_n)) begin
+      if ($past(psel && !penable)) begin
+        assume (psel && penable);
+      end
+      if ($past(psel && !penable) || $past(f_access && !pready)) begin
+        assume (paddr == $past(paddr));
+        assume (pwrite == $past(pwrite));
+        assume (pwdata == $past(pwdata));
+        assume (pstrb == $past(pstrb));
+        assume (pprot == $past(pprot));
+      end
+      if ($past(f_access && !pready)) begin
+        assume (f_access);
+      end
+      if ($past(f_access && pready)) begin
+        assume (!penable);
+      end
+    end
+  end
+
+  // RESET
+  always @(*) begin
+    if (!rst_n) begin
+      assert (!pready);
+      assert (!reg_wb_sel);
+      assert (!reg_sol_sel);
+    end
+  end
+
+  // HOST PORTS
+  // A forwarded request holds still until its unit answers, and the cycle in
+  // which it is answered is the cycle that completes the APB access.
+  always @(*) begin
+    assert (!pslverr || pready);
+    assert (!(reg_wb_sel && reg_sol_sel));
+    assert (!reg_wb_sel || f_access);
+    assert (!reg_sol_sel || f_access);
+    assert (!(reg_wb_sel && wb_reg_ready) || pready);
+    assert (!(reg_sol_sel && sol_reg_ready) || pready);
+    assert (!reg_wb_sel || (reg_wb_write == pwrite && reg_wb_addr == paddr &&
+        reg_wb_wdata == pwdata && reg_wb_strb == pstrb));
+    assert (!reg_sol_sel || (reg_sol_write == pwrite && reg_sol_addr == paddr &&
+        reg_sol_wdata == pwdata && reg_sol_strb == pstrb));
+  end
+
+  always @(posedge clk) begin
+    if (f_past && rst_n && $past(rst_n) && $past(reg_wb_sel && !wb_reg_ready)) begin
+      assert (reg_wb_sel);
+      assert ({reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb} == $past(
+          {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb}
+      ));
+    end
+    if (f_past && rst_n && $past(rst_n) && $past(reg_sol_sel && !sol_reg_ready)) begin
+      assert (reg_sol_sel);
+      assert ({reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb} == $past(
+          {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb}
+      ));
+    end
+    if (f_past && $past(reg_wb_sel && wb_reg_ready)) begin
+      assert (!reg_wb_sel);
+    end
+    if (f_past && $past(reg_sol_sel && sol_reg_ready)) begin
+      assert (!reg_sol_sel);
+    end
+  end
+
+  // ONE WRITE EFFECT PER ACCESS
+  // Settings change only in the cycle after an accepted write completed.
+  always @(posedge clk) begin
+    if (f_past && rst_n && $past(rst_n) && settings != $past(settings)) begin
+      assert ($past(f_access && pready && pwrite && !pslverr));
+    end
+  end
+
+endmodule
+
+bind ayb_regs ayb_regs_props u_formal_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pprot(pprot),
+    .pready(pready),
+    .pslverr(pslverr),
+    .reg_wb_sel(reg_wb_sel),
+    .reg_wb_write(reg_wb_write),
+    .reg_wb_addr(reg_wb_addr),
+    .reg_wb_wdata(reg_wb_wdata),
+    .reg_wb_strb(reg_wb_strb),
+    .wb_reg_ready(wb_reg_ready),
+    .reg_sol_sel(reg_sol_sel),
+    .reg_sol_write(reg_sol_write),
+    .reg_sol_addr(reg_sol_addr),
+    .reg_sol_wdata(reg_sol_wdata),
+    .reg_sol_strb(reg_sol_strb),
+    .sol_reg_ready(sol_reg_ready),
+    .settings({
+      reg_cal,
+      reg_align,
+      reg_beam_enable,
+      reg_beam_adaptive,
+      reg_win_interval,
+      reg_swap_offset,
+      reg_loading,
+      reg_run
+    })
+);
+
+// Formal top: the raw reset passes through the block's synchronizer.
+module ayb_regs_formal (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         psel,
+    input wire         penable,
+    input wire         pwrite,
+    input wire [ 15:0] paddr,
+    input wire [ 31:0] pwdata,
+    input wire [  3:0] pstrb,
+    input wire [  2:0] pprot,
+    input wire         wb_reg_ready,
+    input wire         wb_reg_err,
+    input wire [ 31:0] wb_reg_rdata,
+    input wire         sol_reg_ready,
+    input wire         sol_reg_err,
+    input wire [ 31:0] sol_reg_rdata,
+    input wire [191:0] unit_status
+);
+
+  `include "ayb_regmap.vh"
+
+  wire rst_sync_n;
+  wire pready;
+  wire pslverr;
+
+  // START IN RESET
+  reg f_init = 1'b1;
+  reg [1:0] f_high = 2'b00;  // raw reset high at the last two edges
+
+  always @(posedge clk) begin
+    f_init <= 1'b0;
+    f_high <= {f_high[0], rst_n};
+  end
+
+  always @(*) begin
+    if (f_init) begin
+      assume (!rst_n);
+    end
+  end
+
+  // The block leaves reset in the cycle that begins at the second rising edge
+  // with the raw reset high, and a register access then completes.
+  always @(*) begin
+    if (!(rst_n && f_high == 2'b11)) begin
+      assert (!pready);
+    end
+    if (rst_n && f_high == 2'b11) begin
+      assert (rst_sync_n);
+    end
+    if (rst_n && f_high == 2'b11 && psel && penable && !pwrite && paddr == AYB_REG_ID) begin
+      assert (pready && !pslverr);
+    end
+  end
+
+  ayb_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  ayb_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (),
+      .reg_cal           (),
+      .reg_align         (),
+      .reg_beam_enable   (),
+      .reg_beam_adaptive (),
+      .reg_win_interval  (),
+      .reg_swap_offset   (),
+      .reg_loading       (),
+      .reg_run           (),
+      .reg_single        (),
+      .reg_abort         (),
+      .reg_wb_sel        (),
+      .reg_wb_write      (),
+      .reg_wb_addr       (),
+      .reg_wb_wdata      (),
+      .reg_wb_strb       (),
+      .wb_reg_ready      (wb_reg_ready),
+      .wb_reg_err        (wb_reg_err),
+      .wb_reg_rdata      (wb_reg_rdata),
+      .reg_sol_sel       (),
+      .reg_sol_write     (),
+      .reg_sol_addr      (),
+      .reg_sol_wdata     (),
+      .reg_sol_strb      (),
+      .sol_reg_ready     (sol_reg_ready),
+      .sol_reg_err       (sol_reg_err),
+      .sol_reg_rdata     (sol_reg_rdata),
+      .ing_mismatch_s1   (unit_status[0]),
+      .ing_sat_evt       (unit_status[16:1]),
+      .cmb_overflow_evt  (unit_status[18:17]),
+      .wb_live           (unit_status[20:19]),
+      .wb_armed          (unit_status[22:21]),
+      .wb_auto_pending   (unit_status[24:23]),
+      .wb_shadow_busy    (unit_status[26:25]),
+      .wb_swap_evt       (unit_status[28:27]),
+      .wb_late_evt       (unit_status[30:29]),
+      .wb_discard_evt    (unit_status[32:31]),
+      .wb_arm_cancel_evt (unit_status[34:33]),
+      .cov_win_end_s2    (unit_status[35]),
+      .cov_win_end_index (unit_status[83:36]),
+      .cov_window_active (unit_status[84]),
+      .cov_readout_active(unit_status[85]),
+      .cov_win_late_evt  (unit_status[86]),
+      .sol_busy          (unit_status[87]),
+      .sol_writing       (unit_status[88]),
+      .sol_status        (unit_status[120:89]),
+      .sol_cycles        (unit_status[152:121]),
+      .sol_ttd_equal     (unit_status[154:153]),
+      .sol_commit_busy   (unit_status[156:155]),
+      .sol_done_evt      (unit_status[157]),
+      .sol_fault_evt     (unit_status[158]),
+      .sol_beam_fault_evt(unit_status[160:159]),
+      .sol_commit_evt    (unit_status[162:161]),
+      .sol_abort_done_evt(unit_status[163])
+  );
+
+endmodule
