@@ -1,0 +1,355 @@
+Mutation test
+=============
+
+We measure how well the tests find real bugs by planting one-line faults in the
+RTL and checking that a test fails on each. The faults are listed in
+``dv/mutants/mutants.tsv``. Every row is a deliberate test bug. It is applied only
+to a copy of the RTL under ``build/mutants`` and never reaches the product.
+
+The table
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - column
+     - content
+   * - ``id``
+     - row name, M01 upwards
+   * - ``unit``
+     - the unit of the file (the float operators count as unit ``fp``)
+   * - ``class``
+     - ``control`` or ``datapath``
+   * - ``file``, ``line``
+     - where the fault goes when the table was drawn
+   * - ``operator``
+     - the kind of fault, from the list below
+   * - ``old``, ``new``
+     - the line without its indent, before and after the fault
+   * - ``test``
+     - the make target and variables of the smallest test that should fail
+   * - ``note``
+     - empty, or the reason a surviving row is equivalent or waived
+
+Drawing rows
+------------
+
+``scripts/mutants.py draw`` lists every line of the unit RTL (each
+``rtl/*/ayb_*.v`` outside ``rtl/top`` and ``rtl/common``) that starts a logic
+statement: a continuous or procedural assignment, a wire with an initial
+expression, an ``if`` condition or a case item. Reset branches, generate
+conditions and assignments of a bare constant are left out, because a fault there
+is mostly not observable. A line is control when it is a condition or a case item,
+when it counts (``x <= x + c``), when it drives a one-bit signal or when the name
+it drives contains a control word (valid, enable, ready, busy, state, count,
+select, tag, swap and similar). Every other line is datapath.
+
+Each class is shuffled with ``shuf --random-source``, reading a fixed byte stream
+that the script derives from a constant seed, so the same RTL always gives the
+same draw. The first 15 lines of each class are taken. The fault of a row is
+picked, again with ``shuf``, among the operators that apply to its line:
+
+* invert a condition;
+* swap ``&&`` and ``||`` or ``&`` and ``|``;
+* swap ``+`` and ``-``;
+* change a relation (``<`` and ``<=``, ``>`` and ``>=``, ``==`` and ``!=``);
+* swap the branches of a ``?:``;
+* flip the low bit of a binary or hex constant;
+* drop an inversion (``!`` or ``~``);
+* drop the last term of an ``&&``, ``||``, ``&``, ``|`` or ``+`` chain;
+* add one to a decimal constant (subtract one when it is already at the top of its
+  width).
+
+Operators act only on the right-hand side or the condition, and never inside a
+bit select or a replication count, so that a mutant keeps its widths and builds.
+
+The table is committed before any run. A row leaves it only when its mutant does
+not build or its line is gone. A later draw adds rows and never changes the ones
+already there. It skips lines already in the table, and because the RTL will have
+moved on by then, it will not repeat the first draw line for line.
+
+Running rows
+------------
+
+The runner first copies the work tree to ``build/mutants/snapshot``, so that the
+baseline and every row see the same RTL and tests even while others keep working.
+For each row it copies the snapshot's ``rtl/`` to ``build/mutants/<id>/rtl``,
+links the rest of the snapshot beside it and applies the fault. It looks for the old text
+on the recorded line first and otherwise anywhere in the file. When the text is
+not found exactly once, the row is reported as ``line-gone``. The named test then
+runs with make in that tree, so it builds from the mutated copy without any
+change to the test makefiles. Three rows run at a time. One more tree, with the
+RTL unchanged, runs every named test as a baseline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - result
+     - meaning
+   * - ``killed``
+     - the test failed on an assertion, a checker, a model mismatch, a testbench
+       error or the testbench's own cycle watchdog
+   * - ``survived``
+     - the test passed
+   * - ``equivalent``
+     - the test passed and the eqy proof named in the note passed
+   * - ``build-error``
+     - no simulator was built; the row is not a kill and leaves the table
+   * - ``time-out``
+     - the wall-clock limit (40 minutes per row) or a script's own run limit was
+       reached; not a kill
+   * - ``not-judged``
+     - the test also fails on the unchanged RTL, so the failure proves nothing
+   * - ``line-gone``
+     - the old text is no longer in the file
+
+``make mutants`` runs every row. ``make mutants-ci`` runs the rows of the units
+in ``MUTANTS_CI_UNITS`` (at the top of ``dv/mutants/mutants.mk``), which lists
+the units whose own tests pass in this landing. Both targets write
+``build/mutants/results.tsv`` and fail when any selected row is neither killed
+nor explained. A row is explained when it is ``equivalent``, or when it survives
+with a note that starts with ``waived:``. At most two rows may be waived.
+
+Equivalent rows
+---------------
+
+Three rows survive because the float format reads every word with a zero exponent
+as a signed zero. Each of them leaves ``32'd1`` in place of ``32'd0`` in the
+imaginary half of a word whose real half is the only live part. That half only
+reaches operands of the float adder and multiplier. The proof
+``dv/mutants/zero_operand.eqy`` ties one operand of each adder and multiplier
+input to a zero exponent with fraction 0 (gold) and fraction 1 (gate) and shows
+that every output is the same. The same proof with the tied exponent set to 1
+fails, as it must.
+
+Results
+-------
+
+We ran every row with the runner behind ``make mutants`` on the RTL of this
+landing, unit-testbench rows first, and ran the equivalence proof once with eqy (it passed in about 5 minutes).
+The baseline passed ``make test-cov``, ``make test-fp``, ``make test-solver`` and
+the top-level tests ``regs_basic``, ``random_config`` and ``swap_manual``. The
+nine rows of the covariance estimator and the float operators were run again with
+the selection of ``make mutants-ci``, which passed with all nine killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - result
+     - rows
+   * - killed
+     - 25
+   * - equivalent
+     - 3 (M01, M21, M24)
+   * - survived
+     - 1 (M23)
+   * - not judged
+     - 1 (M11)
+   * - build error, time-out, line gone
+     - 0
+
+M11 names ``adapt_time``, which is written but not yet part of the top-level
+testbench, so it fails on the unchanged RTL as well. In the first run M22 and M23
+both stopped at the same cycle on an assertion of a checker that was added to the
+testbench after the baseline had been built. We ran them again, with their own
+baseline, from a snapshot, and the runner now always works from one.
+
+M23 drops the strobe mask from the data term of the bank's scale write, so a host
+write to SHADOW_SCALE with a partial PSTRB also sets the bits of the other byte.
+No test writes SHADOW_SCALE with a partial strobe, so it survives until that test
+is added. A top-level row takes 12 to 30 minutes on a busy machine, nearly all
+of it in the Verilator build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 9 10 18 28 28
+
+   * - row
+     - unit
+     - class
+     - operator
+     - test
+     - result
+   * - M01
+     - solver
+     - control
+     - off by one
+     - ``make test-solver``
+     - equivalent: test passed, zero_operand.eqy proved
+   * - M02
+     - solver
+     - control
+     - drop inversion
+     - ``make test-solver``
+     - killed: ERROR: solve of case 0 did not finish
+   * - M03
+     - solver
+     - control
+     - off by one
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) beam 1 bit-exact weights: exponent 1 vs 1, 64 weights differ
+   * - M04
+     - solver
+     - control
+     - swap branches
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) status: status 00200004, model 00000000
+   * - M05
+     - solver
+     - control
+     - invert condition
+     - ``make test-solver``
+     - killed: ERROR: host write to 1030 refused
+   * - M06
+     - solver
+     - control
+     - relation
+     - ``make test-solver``
+     - killed: ERROR: host write to 1400 refused
+   * - M07
+     - solver
+     - control
+     - off by one
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) status: status 00113809, model 00000000
+   * - M08
+     - fp
+     - control
+     - invert condition
+     - ``make test-fp``
+     - killed: from_fixed: 663 passed, 5348 failed (tie 749, overflow 1565, underflow 653, zero in 2)
+   * - M09
+     - solver
+     - control
+     - invert condition
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) status: status 00220006, model 00000000
+   * - M10
+     - cov
+     - control
+     - drop term
+     - ``make test-cov``
+     - killed: [479] %Error: ayb_cov_chk.sv:30: Assertion failed in ayb_cov_tb.u_dut.u_cov_chk.a_snap_beat_valid: ...
+   * - M11
+     - wbank
+     - control
+     - drop inversion
+     - ``make test-top TB_TESTS=adapt_time:1``
+     - not judged: the test adapt_time is not in the top-level testbench yet, so it fails on the unchanged RTL too
+   * - M12
+     - solver
+     - control
+     - relation
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) beam 1 bit-exact weights: exponent 1 vs 1, 64 weights differ
+   * - M13
+     - solver
+     - control
+     - flip constant bit
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) beam 1 bit-exact weights: exponent 1 vs 1, 64 weights differ
+   * - M14
+     - wbank
+     - control
+     - drop term
+     - ``make test-top TB_TESTS=swap_manual:1``
+     - killed: MISMATCH write 0x1100 = 0xf8cf1c06 strb f prot 1 in cycle 72: expected pslverr 0, seen 1
+   * - M15
+     - solver
+     - control
+     - relation
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) beam 1 bit-exact weights: exponent 0 vs 1, 64 weights differ
+   * - M16
+     - ingest
+     - datapath
+     - flip constant bit
+     - ``make test-top TB_TESTS=random_config:1``
+     - killed: MISMATCH beam 0 beat from cycle 910 (positions 954, 955, index 954, tags [1, 1]) seen in cycle 928: ...
+   * - M17
+     - fp
+     - datapath
+     - flip constant bit
+     - ``make test-fp``
+     - killed: to_fixed16: 767 passed, 5244 failed (tie 1902, saturate 1579, zero in 148, nonfinite in 154)
+   * - M18
+     - fp
+     - datapath
+     - flip constant bit
+     - ``make test-fp``
+     - killed: add: 240 passed, 5771 failed (tie 474, overflow 39, underflow 106, zero in 223, nonfinite in 240, cancel 221)
+   * - M19
+     - solver
+     - datapath
+     - swap branches
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) beam 0 bit-exact weights: exponent -1 vs 1, 0 weights differ
+   * - M20
+     - solver
+     - datapath
+     - add sub
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) status: status 00200004, model 00000000
+   * - M21
+     - solver
+     - datapath
+     - off by one
+     - ``make test-solver``
+     - equivalent: test passed, zero_operand.eqy proved
+   * - M22
+     - regs
+     - datapath
+     - swap branches
+     - ``make test-top TB_TESTS=regs_basic:1``
+     - killed: MISMATCH read 0x0000 in cycle 8: expected pslverr 0 data 0x41594246 (open bits 0x00000000), seen pslverr 0 ...
+   * - M23
+     - wbank
+     - datapath
+     - drop term
+     - ``make test-top TB_TESTS=regs_basic:1``
+     - survived: regs_basic passed; no test writes SHADOW_SCALE with a partial PSTRB
+   * - M24
+     - solver
+     - datapath
+     - off by one
+     - ``make test-solver``
+     - equivalent: test passed, zero_operand.eqy proved
+   * - M25
+     - fp
+     - datapath
+     - relation
+     - ``make test-fp``
+     - killed: add: 246 passed, 5765 failed (tie 474, overflow 39, underflow 106, zero in 223, nonfinite in 240, cancel 221)
+   * - M26
+     - cov
+     - datapath
+     - add sub
+     - ``make test-cov``
+     - killed: FAIL read-out 0 row 56: entries [1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, ...
+   * - M27
+     - fp
+     - datapath
+     - flip constant bit
+     - ``make test-fp``
+     - killed: add: 5906 passed, 105 failed (tie 474, overflow 39, underflow 106, zero in 223, nonfinite in 240, cancel 221)
+   * - M28
+     - solver
+     - datapath
+     - swap branches
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) beam 0 bit-exact weights: exponent -4 vs 1, 0 weights differ
+   * - M29
+     - cov
+     - datapath
+     - add sub
+     - ``make test-cov``
+     - killed: FAIL read-out 0 row 56: entries [0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, ...
+   * - M30
+     - fp
+     - datapath
+     - flip constant bit
+     - ``make test-fp``
+     - killed: add: 5893 passed, 118 failed (tie 474, overflow 39, underflow 106, zero in 223, nonfinite in 240, cancel 221)
