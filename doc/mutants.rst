@@ -64,7 +64,8 @@ picked, again with ``shuf``, among the operators that apply to its line:
 Operators act only on the right-hand side or the condition, and never inside a
 bit select or a replication count, so that a mutant keeps its widths and builds.
 
-The table is committed before any run. A row leaves it only when its mutant does
+The table is committed before any run of a new draw. The first draw was written
+before its first run and committed together with the first results. A row leaves it only when its mutant does
 not build or its line is gone. A later draw adds rows and never changes the ones
 already there. It skips lines already in the table, and because the RTL will have
 moved on by then, it will not repeat the first draw line for line.
@@ -128,11 +129,10 @@ Results
 -------
 
 We ran every row with the runner behind ``make mutants`` on the RTL of this
-landing, unit-testbench rows first, and ran the equivalence proof once with eqy (it passed in about 5 minutes).
-The baseline passed ``make test-cov``, ``make test-fp``, ``make test-solver`` and
-the top-level tests ``regs_basic``, ``random_config`` and ``swap_manual``. The
-nine rows of the covariance estimator and the float operators were run again with
-the selection of ``make mutants-ci``, which passed with all nine killed.
+landing, unit-testbench rows first, and ran the equivalence proof once with eqy
+(it passed in about 5 minutes). The baseline passed every named test. The five
+top-level rows were run again, with their own baseline, after the adaptive tests
+joined the top-level testbench and the register tests added ``regs_strobe``.
 
 .. list-table::
    :header-rows: 1
@@ -141,27 +141,19 @@ the selection of ``make mutants-ci``, which passed with all nine killed.
    * - result
      - rows
    * - killed
-     - 25
+     - 27
    * - equivalent
      - 3 (M01, M21, M24)
-   * - survived
-     - 1 (M23)
-   * - not judged
-     - 1 (M11)
-   * - build error, time-out, line gone
+   * - survived, not judged, build error, time-out, line gone
      - 0
 
-M11 names ``adapt_time``, which is written but not yet part of the top-level
-testbench, so it fails on the unchanged RTL as well. In the first run M22 and M23
-both stopped at the same cycle on an assertion of a checker that was added to the
-testbench after the baseline had been built. We ran them again, with their own
-baseline, from a snapshot, and the runner now always works from one.
-
+M11 names ``adapt_time``, which was not yet in the top-level testbench in the
+first run, so it failed on the unchanged RTL too. In the second run it was killed.
 M23 drops the strobe mask from the data term of the bank's scale write, so a host
 write to SHADOW_SCALE with a partial PSTRB also sets the bits of the other byte.
-No test writes SHADOW_SCALE with a partial strobe, so it survives until that test
-is added. A top-level row takes 12 to 30 minutes on a busy machine, nearly all
-of it in the Verilator build.
+It survived ``regs_basic``. The register test ``regs_strobe`` writes every strobe
+pattern to SHADOW_SCALE and kills it, so the row now names that test. A top-level
+row takes 6 to 8 minutes here, nearly all of it in the Verilator build.
 
 .. list-table::
    :header-rows: 1
@@ -238,7 +230,7 @@ of it in the Verilator build.
      - control
      - drop inversion
      - ``make test-top TB_TESTS=adapt_time:1``
-     - not judged: the test adapt_time is not in the top-level testbench yet, so it fails on the unchanged RTL too
+     - killed: a_auto_pending_once of the bound checker fired
    * - M12
      - solver
      - control
@@ -309,8 +301,8 @@ of it in the Verilator build.
      - wbank
      - datapath
      - drop term
-     - ``make test-top TB_TESTS=regs_basic:1``
-     - survived: regs_basic passed; no test writes SHADOW_SCALE with a partial PSTRB
+     - ``make test-top TB_TESTS=regs_strobe:1``
+     - killed: FAIL regs_strobe seed 1, 21 checks failed
    * - M24
      - solver
      - datapath
