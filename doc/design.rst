@@ -148,3 +148,45 @@ host port:
 * A write takes effect in the cycle in which ``reg_X_sel`` and ``X_reg_ready`` are
   both high, and only if ``X_reg_err`` is low. The unit applies PSTRB and its own
   refusal rules.
+
+Adaptation budget
+-----------------
+
+The solve schedule does not depend on the data. The phases below were measured
+in the solver's unit testbench (``make test``, ``test-solver``) and the total at
+the top level (``test-top``). The estimator's last pair is the measured 140 to 141
+clocks, against the plan's 128.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - phase
+     - clocks
+     - plan budget
+   * - last snapshot pair in the estimator
+     - 141
+     - 128
+   * - read-out, conversion and loading
+     - 265
+     - 300
+   * - Cholesky sweeps with the constraint columns
+     - 10,044
+     - 9,300
+   * - constraint solve and u = Y g
+     - 461
+     - 800
+   * - back substitution
+     - 2,050
+     - 1,900
+   * - normalization and bank write
+     - 270
+     - 300
+   * - window end to weights live, both beams (``test-top``)
+     - 13,232
+     - 14,400 (target)
+
+The factorization runs L D L^H without square roots, which needs one reciprocal
+per pivot and never rescales stored entries. It is the same factor as the L L^H
+of the interface specification, scaled by D^(1/2), and *Weight solver* maps each
+quantity to its counterpart.

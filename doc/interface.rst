@@ -298,8 +298,8 @@ itself.
   write that sets ABORT or writes RUN.
 * A window cannot start before the read-out of the previous one has finished. If
   that would happen, the start moves to the first valid beat after the read-out
-  and INT_STATUS.WINDOW_LATE is set. With the documented interval range and a
-  gap-free stream this does not occur.
+  and INT_STATUS.WINDOW_LATE is set. With the documented interval range this occurs
+  only when RUN is set while the read-out of a single window is in progress.
 * The window-end beat is the one carrying the 256th snapshot. The counter index of
   its lane 0 is recorded in WIN_END and WINDOW_END is set.
 
@@ -340,9 +340,14 @@ waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
 commit takes effect, any write to that beam's pending configuration is refused with
 PSLVERR, so the committed set is exactly the one that stood at the request.
 
-If the engine is idle (RUN low and no single window or solve in flight), the
-commit starts at once and takes effect when its copy into the committed store has
-finished, within 260 cycles of the request, and COMMIT_BUSY stays set until then.
+The engine is idle when no window is due (RUN low, or an abort since RUN was set)
+and no window or solve is in flight. If the engine is idle, the commit starts at
+once and takes effect when its copy into the committed store has finished, 257 to
+260 cycles after the request (up to 520 cycles for a commit requested in the 256
+cycles after reset, while the constraint store is cleared), and COMMIT_BUSY stays
+set until then. A commit that
+is still waiting when the engine becomes idle takes effect then, within 260
+cycles.
 A commit accepted in the cycle of a configuration point is taken by that point. Otherwise it takes effect at the next configuration point,
 which is the start of the constraint load for the next solve. That load starts
 when a window starts and the previous solve, including its bank writes, has ended,
@@ -372,6 +377,16 @@ The transaction-level model reproduces it bit for bit.
 Every solved weight vector meets its constraints within the tolerance
 |c_j^H w - f_j| <= 2^(E - 8) for every j < K, with w the real weight values of
 the 16-bit result.
+
+A solve takes LOADING when its read-out starts, after the window end.
+SWAP_OFFSET is taken when the window-end beat is in stage 2, and a WIN_INTERVAL
+write moves the next window start, which is still counted from the previous start
+beat. Participation is decided by BEAM_CTRL.ADAPTIVE as it stands two cycles after
+the window-end beat was on the ports. Note that c_j^H w = f_j makes the beam's
+response to the constraint vector c_j equal to conj(f_j).
+
+SOLVE_DONE is set at the end of every solve, also when no beam took part or every
+result was discarded. The cause field of a beam that did not take part reads 0.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
 the ports to the cycle in which the last shadow write of that solve completed. The
@@ -403,7 +418,8 @@ Writing ENGINE_CTRL.ABORT, or clearing RUN, stops the current window and any sol
 within 8 cycles and discards their results and any pending automatic swaps. The
 live banks are not touched. A shadow that the engine had partly written stays
 partly written and is rewritten by the next solve. ABORT_DONE is set when the
-engine is idle. A commit that was waiting then takes effect. After an abort no
+engine is idle. A commit that was waiting then takes effect, whatever the value
+of RUN. After an abort no
 window starts until RUN is set again from 0, or SINGLE is written with RUN low.
 RUN keeps its written value.
 
@@ -426,7 +442,8 @@ APB access
   windows (CFG_C, CFG_QW) take a write only with PSTRB = 1111 and refuse any
   other non-zero pattern with PSLVERR. A write with PSTRB = 0000 changes nothing.
   It is refused only for an unmapped address, a read-only register, a shadow
-  that the host does not own, or PPROT[0] low.
+  that the host does not own, or PPROT[0] low. A pending-configuration write
+  with PSTRB = 0000 while COMMIT_BUSY is accepted and changes nothing.
 * The limits of WIN_INTERVAL, SWAP_OFFSET and CFG_K apply to the field value that
   the write would leave after byte merging. Bits outside the field are ignored. A write to a read-only register or an unmapped address is
   refused whatever its PSTRB.
@@ -467,7 +484,9 @@ Global block
      - ENGINE_CTRL
      - RW
      - 0
-     - RUN [0]; SINGLE [1] and ABORT [2] act on writing 1 and read as 0
+     - RUN [0]; SINGLE [1] and ABORT [2] act on writing 1 and read as 0.
+       Writing RUN = 0 while RUN is 1 acts as ABORT; writing RUN = 0 while RUN is
+       0 has no effect
    * - 0x00C
      - ENGINE_STATUS
      - RO
@@ -587,7 +606,8 @@ Beam b (0 or 1) at 0x1000 (b + 1).
      - RW
      - 0
      - ENABLE [0], ADAPTIVE [1]. Setting ADAPTIVE (0 to 1) is refused while the
-       committed TTD values are unequal
+       committed TTD values are unequal (which cannot occur while every commit
+       with unequal values is refused)
    * - +0x004
      - BEAM_STATUS
      - RO

@@ -43,29 +43,49 @@ What works and what does not is listed in `doc/known_issues.rst`.
 
 ## Measured results
 
+Every figure below was measured by the make target named in its row, on the
+simulation models. Nothing has been measured on a layout.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every beat of every top-level test | `make test` (`test-top`) |
+| latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every output beat of every top-level test | `make test` (`test-top`) |
 | combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
+| adaptation time, window end to weights live | at most 14,400 clocks | 13,232 clocks at most (SOLVE_CYCLES 13,164 to 13,231) | `make test` (`test-top`) |
+| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in every adaptive scenario | `make test` (`test-top`) |
+| constraint residual | at most 2^(E - 8) | at most 3% of the tolerance | `make test` (`test-top`) |
+| solved weights | bit-exact to the solver model | bit-exact in every solve | `make test` (`test-top`, `test-solver`) |
 | covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
-| float operators | as specified | bit-exact against an exact rational reference | `make test` (`test-fp`) |
+| RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
+| formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
+| mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
+| timing at 360 MHz, slow corner, before placement | no negative slack | ingest +901 ps, pre-steering +1,446 ps, covariance +1,221 ps, weight bank +327 ps, register file +400 ps; combiner, solver and the whole block not yet run | `make synth SYNTH_TOP=ayb_<unit>` |
+
+Open items and misses are listed in `doc/known_issues.rst`.
 
 ## Build and test
 
-The project needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`, GCC and
-Python 3.11 with NumPy and SciPy. SciPy is installed with pip by `.ci/run`.
+The project needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+SymbiYosys, eqy, GCC and Python 3.11 with NumPy and SciPy. NumPy and SciPy are
+installed with pip by `.ci/run`. The full check, as CI runs it:
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants-ci
 ```
 
 - `make lint`: Verilator `-Wall` and slang on the whole design.
-- `make test`: unit testbenches and the top-level testbench with its reference
-  model.
+- `make test`: unit testbenches (covariance estimator, float operators, solver,
+  register header), the adaptive model self-test and the top-level testbench with
+  its reference model.
 - `make elab`: Yosys elaboration, failing on any latch, combinational loop,
   undriven or multiply driven net.
+- `make coverage`: line and branch coverage of the RTL over every test, with the
+  test plan's cover points.
+- `make formal`: SymbiYosys proofs of the weight bank, configuration store,
+  register file and covariance hand-over.
+- `make mutants-ci`: the mutant table's rows, each applied to a copy of the RTL
+  and run against its test.
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
-  (outside CI).
+  (`SYNTH_TOP=ayb_<unit>` for one unit), outside CI.
 
 ## Layout
 
