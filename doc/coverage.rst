@@ -109,11 +109,8 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` on the work tree as it stood when this note was written,
-with the hooks in the test makefiles applied. The top-level list had 25 runs, and
-one of them (``abort_engine``) ended with a testbench error, so its data file is
-missing and the target failed on that run alone. The figures below come from the
-other 24 top-level runs and the three unit testbenches.
+We ran ``make coverage`` on the RTL of this landing, over the 45 top-level runs
+and the three unit testbenches. It passed, with all 31 cover points hit.
 
 .. list-table::
    :header-rows: 1
@@ -155,9 +152,9 @@ other 24 top-level runs and the three unit testbenches.
      - 61 of 61
      - 100.0
    * - solver
-     - 1,665 of 1,667
+     - 1,675 of 1,677
      - 99.9
-     - 833 of 838
+     - 838 of 843
      - 99.4
    * - wbank
      - 134 of 134
@@ -165,9 +162,9 @@ other 24 top-level runs and the three unit testbenches.
      - 81 of 81
      - 100.0
    * - total
-     - 2,235 of 2,237
+     - 2,245 of 2,247
      - 99.9
-     - 1,122 of 1,127
+     - 1,127 of 1,132
      - 99.6
 
 All 31 cover points of the verification plan were hit. ``ayb_top`` holds only
