@@ -78,7 +78,9 @@ baseline and every row see the same RTL and tests even while others keep working
 For each row it copies the snapshot's ``rtl/`` to ``build/mutants/<id>/rtl``,
 links the rest of the snapshot beside it and applies the fault. It looks for the old text
 on the recorded line first and otherwise anywhere in the file. When the text is
-not found exactly once, the row is reported as ``line-gone``. The named test then
+not found exactly once, the row is reported as ``line-gone``. When a line has only moved
+and its text stands more than once in the file, the recorded line number is
+moved with it, so the row keeps its fault. The named test then
 runs with make in that tree, so it builds from the mutated copy without any
 change to the test makefiles. Three rows run at a time. One more tree, with the
 RTL unchanged, runs every named test as a baseline.
