@@ -43,9 +43,10 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-* The CI run takes longer than the half-hour aim because coverage and every
-  top-level mutant row need their own Verilator build of the whole design (5 to
-  8 minutes each). Verilator inlines every test task into one coroutine, so the
+* The CI run takes about 75 minutes on 8 cores, over the half-hour aim (lint, test
+  and elab about 20 minutes, coverage about 20, formal 1, mutants about 30),
+  because coverage and every top-level mutant row need their own Verilator build
+  of the whole design (5 to 8 minutes each). Verilator inlines every test task into one coroutine, so the
   testbench's C++ is compiled at -O0.
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
