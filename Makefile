@@ -16,6 +16,7 @@ TEST_TARGETS :=
 -include dv/coverage/coverage.mk
 -include dv/mutants/mutants.mk
 -include formal/formal.mk
+-include dv/gate/gate.mk
 
 .PHONY: all lint test elab clean
 all: lint test elab
@@ -34,30 +35,55 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS (outside CI)
-# make synth runs the OpenROAD flow's synthesis on ayb_top, or on one unit with
-# SYNTH_TOP=ayb_<unit>, then times the netlist at the slow corner.
+# make synth runs the OpenROAD flow's synthesis on every part of SYNTH_TOP, each in
+# its own run with the parts below it as black boxes, stitches the netlists and
+# times the result at the slow corner. SYNTH_TOP=ayb_<unit> does the same for one
+# unit.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_TOP ?= ayb_top
 NUM_CORES ?= $(shell nproc)
 SYN_WORK := $(abspath $(BUILD))/syn
-SYN_RESULTS := $(SYN_WORK)/results/asap7/$(SYNTH_TOP)/base
-SYN_REPORTS := $(SYN_WORK)/reports/asap7/$(SYNTH_TOP)/base
+SYN_REPORTS := $(SYN_WORK)/reports/asap7/$(SYNTH_TOP)/stitched
+SYN_NETLIST := $(SYN_REPORTS)/$(SYNTH_TOP).v
 SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
-  SYNTH_TOP=$(SYNTH_TOP) NUM_CORES=$(NUM_CORES)
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) NUM_CORES=$(NUM_CORES) \
+  FLOW_VARIANT=part
 
-.PHONY: synth
-synth:
+# PARTS
+# One lane of the combiner is a quarter of the block, so it is mapped once and
+# instantiated four times. The other units are mapped whole.
+SYNTH_UNITS := ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov ayb_solver \
+  ayb_regs
+ifeq ($(SYNTH_TOP),ayb_top)
+  SYNTH_PARTS := ayb_cmb_lane $(SYNTH_UNITS) ayb_top
+else ifeq ($(SYNTH_TOP),ayb_combiner)
+  SYNTH_PARTS := ayb_cmb_lane ayb_combiner
+else
+  SYNTH_PARTS := $(SYNTH_TOP)
+endif
+
+.PHONY: synth synth-parts
+synth-parts:
 	mkdir -p $(SYN_WORK)
-	set -o pipefail; TMPDIR=/tmp $(SYN_FLOW) synth 2>&1 | tee $(SYN_WORK)/$(SYNTH_TOP)_synth.log
-	test -s $(SYN_RESULTS)/1_2_yosys.v
-	test -s $(SYN_REPORTS)/synth_stat.txt
-	rm -f $(SYN_REPORTS)/summary.txt
-	set -o pipefail; libs="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	set -o pipefail; for part in $(SYNTH_PARTS); do \
+	  echo "== synthesis of $$part"; \
+	  TMPDIR=/tmp $(SYN_FLOW) SYNTH_TOP=$$part synth > $(SYN_WORK)/$${part}_synth.log 2>&1 \
+	    || { tail -20 $(SYN_WORK)/$${part}_synth.log; exit 1; }; \
+	  test -s $(SYN_WORK)/results/asap7/$$part/part/1_2_yosys.v \
+	    && test -s $(SYN_WORK)/reports/asap7/$$part/part/synth_stat.txt \
+	    || { echo "no netlist or statistics of $$part"; exit 1; }; \
+	done
+
+synth: synth-parts
+	mkdir -p $(SYN_REPORTS)
+	rm -f $(SYN_REPORTS)/summary.txt $(SYN_NETLIST)
+	syn/stitch.sh $(SYN_NETLIST) $(SYNTH_TOP) \
+	  $(foreach part,$(SYNTH_PARTS),$(SYN_WORK)/results/asap7/$(part)/part/1_2_yosys.v)
+	set -o pipefail; libs="$$($(SYN_FLOW) SYNTH_TOP=$(SYNTH_TOP) print-LIB_FILES \
+	  | sed -n 's/^LIB_FILES: //p')"; \
 	  test -n "$$libs"; \
-	  TIMING_LIBS="$$libs" TIMING_TOP=$(SYNTH_TOP) \
-	  TIMING_NETLIST=$(SYN_RESULTS)/1_2_yosys.v TIMING_SDC=$(abspath syn/constraint.sdc) \
-	  TIMING_SUMMARY=$(SYN_REPORTS)/summary.txt \
+	  TIMING_LIBS="$$libs" TIMING_TOP=$(SYNTH_TOP) TIMING_NETLIST=$(SYN_NETLIST) \
+	  TIMING_SDC=$(abspath syn/constraint.sdc) TIMING_SUMMARY=$(SYN_REPORTS)/summary.txt \
 	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_REPORTS)/timing.rpt
 	test -s $(SYN_REPORTS)/summary.txt
 	cp $(SYN_REPORTS)/summary.txt $(abspath $(BUILD))/$(SYNTH_TOP)_summary.txt

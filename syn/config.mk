@@ -8,9 +8,14 @@ export SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 # SOURCES
-# A unit with its own list under rtl/ is read alone with the shared pieces. Any
-# other module is read from the whole list.
-SYNTH_UNIT_LIST := $(RTL_DIR)/$(patsubst ayb_%,%,$(SYNTH_TOP))/$(patsubst ayb_%,%,$(SYNTH_TOP)).f
+# A unit with its own list under rtl/ is read alone with the shared pieces, and a
+# combiner lane with the combiner's list. Any other module is read from the whole
+# list.
+SYNTH_UNIT := $(patsubst ayb_%,%,$(SYNTH_TOP))
+ifeq ($(SYNTH_TOP),ayb_cmb_lane)
+  SYNTH_UNIT := combiner
+endif
+SYNTH_UNIT_LIST := $(RTL_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).f
 ifeq ($(SYNTH_TOP),ayb_top)
   SYNTH_LISTS := $(RTL_DIR)/ayb.f
 else ifneq ($(wildcard $(SYNTH_UNIT_LIST)),)
@@ -33,13 +38,19 @@ export VERILOG_DEFINES = -D AYB_ASAP7_MACROS
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # HIERARCHY
-# Modules above the platform's keep size stay separate, so that a module used
-# many times (a MAC, a combiner lane) is mapped once, and the units of the block
-# are always kept for their own figures.
+# The slang frontend gives every instance its own module, so a module used many
+# times is mapped once per instance. make synth therefore synthesizes the block in
+# parts (flow variant "part"): each unit and one combiner lane, each with the parts
+# below it as black boxes, and then stitches the netlists.
 export SYNTH_HIERARCHICAL = 1
-ifeq ($(SYNTH_TOP),ayb_top)
-  export SYNTH_KEEP_MODULES = ayb_ingest ayb_presteer ayb_combiner ayb_wbank \
-    ayb_cov ayb_solver ayb_regs
+ifeq ($(FLOW_VARIANT),part)
+  ifeq ($(SYNTH_TOP),ayb_top)
+    export SYNTH_BLACKBOXES = ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov \
+      ayb_solver ayb_regs
+  endif
+  ifeq ($(SYNTH_TOP),ayb_combiner)
+    export SYNTH_BLACKBOXES = ayb_cmb_lane
+  endif
 endif
 
 # RAM MACROS

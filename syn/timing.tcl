@@ -47,6 +47,7 @@ proc group_of { name } {
 
 foreach group $groups {
   set cells($group) 0
+  set flops($group) 0
   set macros($group) 0
   set area($group) 0.0
   set slack($group) ""
@@ -70,6 +71,13 @@ foreach inst [sta::network_leaf_instances] {
   }
 }
 
+foreach inst [all_registers -cells -edge_triggered] {
+  set group [group_of [get_full_name $inst]]
+  if { ![get_property [get_property $inst liberty_cell] is_memory] } {
+    incr flops($group)
+  }
+}
+
 # WORST SLACK PER GROUP
 set ends [find_timing_paths -path_delay max -group_path_count 10000000 \
   -endpoint_path_count 1 -unique_paths_to_endpoint]
@@ -88,8 +96,11 @@ foreach end $ends {
 
 # SUMMARY
 set lines [list "make synth SYNTH_TOP=$top, slow corner, 2778 ps, before placement" \
-  [format "%-24s %6s %8s %6s %12s %10s" module copies cells macros area_um2 slack_ps]]
+  [format "%-24s %6s %8s %7s %6s %12s %10s" module copies cells flops macros area_um2 \
+    slack_ps]]
 set total_cells 0
+set total_flops 0
+set total_macros 0
 set total_area 0.0
 set worst ""
 foreach group $groups {
@@ -104,13 +115,15 @@ foreach group $groups {
       set worst $slack($group)
     }
   }
-  lappend lines [format "%-24s %6d %8d %6d %12.1f %10s" $group $copies($group) \
-    $cells($group) $macros($group) $area($group) $shown]
+  lappend lines [format "%-24s %6d %8d %7d %6d %12.1f %10s" $group $copies($group) \
+    $cells($group) $flops($group) $macros($group) $area($group) $shown]
   incr total_cells $cells($group)
+  incr total_flops $flops($group)
+  incr total_macros $macros($group)
   set total_area [expr { $total_area + $area($group) }]
 }
-lappend lines [format "%-24s %6s %8d %6s %12.1f %10.0f" total "" $total_cells "" \
-  $total_area $worst]
+lappend lines [format "%-24s %6s %8d %7d %6d %12.1f %10.0f" total "" $total_cells \
+  $total_flops $total_macros $total_area $worst]
 
 # REPORTS
 puts "\n== CHECKS"
@@ -136,6 +149,36 @@ puts "\n== TOTALS"
 report_wns
 report_tns
 
+# INPUT TO OUTPUT PATHS
+# Every input but the clock gets an arrival and loses its exceptions, so that the
+# reset port is searched too. This comes after the reports above, which it would
+# change.
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set io_inputs {}
+foreach port [all_inputs] {
+  if { [lsearch -exact $clock_sources [get_full_name $port]] < 0 } {
+    lappend io_inputs $port
+  }
+}
+foreach port $io_inputs {
+  unset_path_exceptions -from $port
+  set_input_delay -clock [lindex [all_clocks] 0] 0 $port
+}
+set through_paths [find_timing_paths -from $io_inputs -to [all_outputs] -unconstrained \
+  -path_delay max -group_path_count 1000 -endpoint_path_count 1]
+puts "\n== INPUT TO OUTPUT PATHS"
+puts "[llength $through_paths] output ports reached from an input port without a register"
+foreach path $through_paths {
+  puts "  [get_full_name [get_property $path startpoint]] -> [get_full_name [get_property \
+    $path endpoint]]"
+}
+lappend lines "input to output paths: [llength $through_paths] output ports"
+
 # Written last, so a summary exists only if every report above ran.
 if { [llength $black_boxes] > 0 } {
   lappend lines "black boxes, so not a result of the whole design: [join $black_boxes {, }]"
@@ -145,4 +188,9 @@ puts $summary [join $lines "\n"]
 close $summary
 if { [llength $black_boxes] > 0 } {
   error "black boxes: [join $black_boxes {, }]"
+}
+# Unit ports meet registers of the neighbouring unit, so only the block must be
+# free of such paths.
+if { $top == "ayb_top" && [llength $through_paths] > 0 } {
+  error "input to output paths without a register"
 }
