@@ -27,8 +27,8 @@ The block has one clock domain and one reset.
   low, lane beats are ignored (they are neither counted nor delivered), both
   ``tvalid`` outputs are low and ``irq`` is low. An APB access that is in progress
   when reset is asserted is abandoned.
-* In the first cycle out of reset, a lane beat is accepted and an APB access
-  completes normally.
+* In the first cycle out of reset, a lane beat is accepted, and an APB access
+  whose first access cycle it is completes normally (see *APB access*).
 
 There is no other reset. The adaptive engine has a soft abort (ENGINE_CTRL.ABORT),
 described below, which leaves the streaming path and all registers alone.
@@ -146,9 +146,8 @@ only). The position p is not affected by a preset.
 Timing of settings
 ~~~~~~~~~~~~~~~~~~
 
-A setting written by an APB access that completes in cycle c (PSEL, PENABLE and
-PREADY high in c) applies to every beat that is on the lane ports in cycle c or
-later. This holds for calibration, alignment, beam enable, counter preset and
+A setting written by an APB access taken in cycle t (see *APB access*) applies
+to every beat that is on the lane ports in cycle t or later. This holds for calibration, alignment, beam enable, counter preset and
 manual arm. Both samples of a beat always see the same settings.
 
 Latency
@@ -273,9 +272,10 @@ Ownership of the shadow
 * A bank stays referenced until the last sample tagged with it has passed stage 8
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
-  the ports in cycle c, a shadow write that completes in cycle c + 1 or earlier
-  lands in the bank that goes live, and a later one is held and completes no
-  earlier than cycle c + 9. SHADOW_BUSY is high in cycles c + 2 to c + 8.
+  the ports in cycle c, a shadow write taken in cycle c + 1 or earlier lands in
+  the bank that goes live, and a later one is held, taken no earlier than cycle
+  c + 9 and completes no earlier than cycle c + 10. SHADOW_BUSY is high in cycles
+  c + 2 to c + 8.
 * The live bank can never be written. LIVE_W, LIVE_SCALE and LIVE_TTD read it.
 
 Adaptive engine
@@ -426,17 +426,82 @@ RUN keeps its written value.
 APB access
 ----------
 
-* Register accesses complete with no wait state: PREADY is high in the first
-  access cycle.
-* CFG_C and CFG_QW sit in one-port RAM. Their accesses take at least one wait state,
-  and more while the engine uses the RAM (at most 400 cycles, during a constraint
-  load, a commit copy of 257 cycles, or the clear of the constraint RAMs in the
-  256 cycles after reset).
-* Shadow writes are held while the bank is still referenced (at most 9 wait states
-  after a swap).
+PREADY, PRDATA and PSLVERR are driven from flops, so nothing on the APB inputs
+reaches an output in the same cycle. We call the cycles of a transfer in which
+PSEL and PENABLE are both high its access cycles. PREADY is never high in the
+first access cycle, so every access has at least one wait state.
+
+The block takes every access in exactly one of its access cycles, called the
+cycle t of the access. In t a write changes state, a read samples the data it
+returns, and a refused access is refused. The access completes (PREADY high) in
+cycle c = t + 1, or c = t + 2 for a read whose data comes from the weight bank or
+the configuration store. The wait states of an access are c minus its first
+access cycle. Everywhere else in this document, the cycle of an access, of a
+write or of a request means its cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - access
+     - taken in (t)
+     - wait states
+   * - every refused access (unmapped address, read-only register, PPROT[0] low,
+       bad PSTRB, shadow not owned, refused commit or arm, pending write while
+       COMMIT_BUSY, out-of-range value), whatever its address
+     - first access cycle
+     - 1
+   * - read of a register of the global or element block, BEAM_CTRL or
+       BEAM_STATUS
+     - first access cycle
+     - 1
+   * - write to any register or field outside CFG_QW, CFG_C and the shadow
+     - first access cycle
+     - 1
+   * - read of COUNTER_LO, COUNTER_HI, ARM_LO, ARM_HI, SHADOW_SCALE,
+       SHADOW_TTD_LO, SHADOW_TTD_HI, SHADOW_W, LIVE_SCALE, LIVE_TTD_LO,
+       LIVE_TTD_HI, LIVE_W, CFG_COMMIT, CFG_K, CFG_SCALE, CFG_TTD_LO, CFG_TTD_HI
+       or CFG_F
+     - first access cycle
+     - 2
+   * - write to SHADOW_SCALE, SHADOW_TTD_LO, SHADOW_TTD_HI or SHADOW_W
+     - first access cycle in which the beam's shadow is not held
+     - 1 to 8
+   * - write to CFG_QW or CFG_C
+     - first access cycle that is not in the clear of the constraint RAMs
+     - 1 to 257
+   * - read of CFG_QW or CFG_C
+     - first access cycle in which the beam's constraint RAM is free
+     - 2 to 515
+
+* A write with PSTRB = 0000 is timed as a write, whether it is accepted or
+  refused.
+* A shadow write is held only when it is accepted and its PSTRB is not 0000. The
+  shadow of a beam is held in cycles s + 2 to s + 8 after a swap of that beam
+  whose swap sample's beat is on the lane ports in cycle s (see *Ownership of the
+  shadow*), which is when SHADOW_BUSY reads high. A write taken in cycle s + 1 or
+  earlier lands in the bank that goes live. A held write is taken in the first
+  cycle after the hold, s + 9 unless a later swap of the beam extends the hold,
+  and completes in the next cycle. At most one later swap can extend it, because
+  a new swap needs an arm and the host cannot arm while its write is held.
+* The constraint RAMs are cleared in the first 256 cycles out of reset (both
+  beams), and a beam's RAM is busy with its commit copy from the cycle after the
+  commit is taken (or from the cycle the waiting commit starts) until the cycle
+  in which the commit takes effect, 257 cycles. An accepted write to CFG_QW or
+  CFG_C waits only for the clear, because a copy always runs under COMMIT_BUSY,
+  which refuses it. A read waits for both, so a read that starts in the clear
+  can also wait for a commit copy that starts at its end. The engine's own
+  reads of the committed copy never delay the host.
+* PREADY is high for exactly one cycle per access, its completing cycle. PRDATA
+  and PSLVERR are zero in every other cycle. PRDATA is zero for a write and for a
+  refused read. The next transfer starts with its setup phase as APB4 requires.
+* While the block is in reset, including the synchronizer's release cycle,
+  PREADY is low. An access in progress when reset is asserted is abandoned. An
+  access whose first access cycle is the first cycle out of reset completes
+  normally with the wait states above. If the host keeps PSEL and PENABLE high
+  through the reset, that cycle counts as the first access cycle.
 * Writes need PPROT[0] high (privileged). An unprivileged write is refused with
-  PSLVERR at once, with no wait state, on every address including CFG_C and
-  CFG_QW. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
+  PSLVERR on every address, including CFG_C and CFG_QW, with one wait state. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
 * PSTRB: registers and flop-backed windows update only the bytes whose strobe is
   set. Command registers (COUNTER_LO, ARM_LO, CFG_COMMIT, ENGINE_CTRL) and the RAM
   windows (CFG_C, CFG_QW) take a write only with PSTRB = 1111 and refuse any
@@ -507,8 +572,8 @@ Global block
      - RW
      - 0
      - read: counter [31:0], and latches [47:32] for COUNTER_HI. A read that
-       completes in cycle c returns the index that a valid beat on the lane ports
-       in cycle c - 1 takes or would take. Write: loads {COUNTER_HI holding
+       is taken in cycle t returns the index that a valid beat on the lane ports
+       in cycle t - 1 takes or would take. Write: loads {COUNTER_HI holding
        register, value}; an odd value is refused
    * - 0x01C
      - COUNTER_HI
@@ -778,8 +843,8 @@ Requests that meet
    * - case
      - outcome
    * - host write to a shadow in the cycles after its swap
-     - held with wait states until the bank is free, then written (no earlier than
-       cycle c + 9)
+     - held with wait states until the bank is free, then taken (no earlier than
+       cycle c + 9, completing no earlier than c + 10)
    * - host write to the shadow of an adaptive beam
      - refused with PSLVERR, no effect
    * - arm and swap of the same beam in one cycle
@@ -808,8 +873,9 @@ Requests that meet
      - waits for the next configuration point, COMMIT_BUSY set
    * - pending-configuration write while COMMIT_BUSY
      - refused with PSLVERR
-   * - host access to CFG_C or CFG_QW while the engine uses that RAM
-     - wait states until the engine's access ends; order between them is the
+   * - host access to CFG_C or CFG_QW while the clear after reset or a commit
+       copy uses that RAM
+     - wait states until the clear or copy ends; order between them is the
        engine's first
    * - abort during a bank write
      - writes stop, no swap, the live bank stays
