@@ -466,7 +466,7 @@ write or of a request means its cycle t.
      - 2
    * - write to SHADOW_SCALE, SHADOW_TTD_LO, SHADOW_TTD_HI or SHADOW_W
      - first access cycle in which the beam's shadow is not held
-     - 1 to 8
+     - 1 to 13
    * - write to CFG_QW or CFG_C
      - first access cycle that is not in the clear of the constraint RAMs
      - 1 to 257
@@ -481,9 +481,11 @@ write or of a request means its cycle t.
   whose swap sample's beat is on the lane ports in cycle s (see *Ownership of the
   shadow*), which is when SHADOW_BUSY reads high. A write taken in cycle s + 1 or
   earlier lands in the bank that goes live. A held write is taken in the first
-  cycle after the hold, s + 9 unless a later swap of the beam extends the hold,
-  and completes in the next cycle. At most one later swap can extend it, because
-  a new swap needs an arm and the host cannot arm while its write is held.
+  cycle after the hold, which is s + 9 unless a later swap of the beam extends
+  the hold. A write waits at most 8 wait states for one swap. It can wait for two,
+  and then takes up to 13, only when the host armed the second swap in the cycle
+  in which the first was decided. A third swap cannot follow, because it would
+  need an arm while the write is held.
 * The constraint RAMs are cleared in the first 256 cycles out of reset (both
   beams), and a beam's RAM is busy with its commit copy from the cycle after the
   commit is taken (or from the cycle the waiting commit starts) until the cycle
