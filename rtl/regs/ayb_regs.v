@@ -10,9 +10,9 @@ module ayb_regs (
     input  wire [ 31:0] pwdata,
     input  wire [  3:0] pstrb,
     input  wire [  2:0] pprot,
-    output wire [ 31:0] prdata,
-    output wire         pready,
-    output wire         pslverr,
+    output reg  [ 31:0] prdata,
+    output reg          pready,
+    output reg          pslverr,
     output wire         irq,
     // SETTINGS
     output wire [511:0] reg_cal,
@@ -119,7 +119,13 @@ module ayb_regs (
   endfunction
 
   // ACCESS PHASE
-  wire apb_access = rst_n & psel & penable;
+  // An access is taken in one cycle and answered from flops. While its answer
+  // is on the way the request must not be seen again, so the access phase is
+  // masked until PENABLE has dropped.
+  reg apb_fetch_q;  // read data of a unit arrives
+  reg apb_fetch_wb_q;
+
+  wire apb_access = rst_n & psel & penable & ~pready & ~apb_fetch_q;
   wire apb_priv = pprot[0];
   wire apb_wr_refused = pwrite & ~apb_priv;
 
@@ -220,10 +226,13 @@ module ayb_regs (
   wire fwd_access = fwd_wb | fwd_sol;
   wire fwd_ready = fwd_wb ? wb_reg_ready : sol_reg_ready;
   wire fwd_err = fwd_wb ? wb_reg_err : sol_reg_err;
-  wire [WORD_W-1:0] fwd_rdata = fwd_wb ? wb_reg_rdata : sol_reg_rdata;
 
-  wire apb_done = apb_access & (fwd_access ? fwd_ready : 1'b1);
+  wire apb_take = apb_access & (fwd_access ? fwd_ready : 1'b1);
   wire apb_err = fwd_access ? fwd_err : local_err;
+
+  // A read served by a unit completes when its registered data arrives.
+  wire apb_fetch = apb_take & fwd_access & ~fwd_err & ~pwrite;
+  wire apb_reply = apb_take & ~apb_fetch;
 
   // Local writes that change state: checked, privileged and with a strobe set
   wire local_wr = apb_access & ~fwd_access & pwrite & ~local_err & ~apb_strb_none;
@@ -431,10 +440,26 @@ module ayb_regs (
 
   // APB RESPONSE
   // Refused and write accesses return zero read data.
-  wire [WORD_W-1:0] apb_rdata = fwd_access ? fwd_rdata : local_rdata;
+  wire [WORD_W-1:0] fwd_rdata_q = apb_fetch_wb_q ? wb_reg_rdata : sol_reg_rdata;
+  wire [WORD_W-1:0] apb_rdata = apb_fetch_q ? fwd_rdata_q : local_rdata;
+  wire apb_rdata_ok = apb_fetch_q | (apb_reply & ~apb_err & ~pwrite);
 
-  assign pready  = apb_done;
-  assign pslverr = apb_done & apb_err;
-  assign prdata  = (apb_done & ~apb_err & ~pwrite) ? apb_rdata : {WORD_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_fetch_q    <= 1'b0;
+      apb_fetch_wb_q <= 1'b0;
+      pready         <= 1'b0;
+      pslverr        <= 1'b0;
+      prdata         <= {WORD_W{1'b0}};
+    end else begin
+      apb_fetch_q <= apb_fetch;
+      if (apb_fetch) begin
+        apb_fetch_wb_q <= fwd_wb;
+      end
+      pready  <= apb_reply | apb_fetch_q;
+      pslverr <= apb_reply & apb_err;
+      prdata  <= apb_rdata_ok ? apb_rdata : {WORD_W{1'b0}};
+    end
+  end
 
 endmodule

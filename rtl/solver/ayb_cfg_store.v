@@ -131,24 +131,6 @@ module ayb_cfg_store (
   wire [WORD_W-1:0] pend_c_rdata[0:AYB_NUM_BEAM-1];
   wire init_active;
 
-  // RAM WINDOW WAIT STATE
-  // A window access waits one cycle, and longer while the clear after reset or
-  // a commit copy holds that RAM. Writes do not wait for a copy because a copy
-  // always runs under COMMIT_BUSY, which refuses them.
-  reg host_wait_q;
-  wire host_window = reg_sol_sel & is_ram_window;
-  wire host_go = host_window & ~host_wait_q & ~init_active & (reg_sol_write | ram_free[host_beam]);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_wait_q <= 1'b0;
-    end else begin
-      host_wait_q <= host_go;
-    end
-  end
-
-  assign cfg_reg_ready = reg_sol_sel & (~is_ram_window | host_wait_q);
-
   // HOST CHECKS
   wire [K_W-1:0] k_new = (pend_k[host_beam] & ~host_mask[K_W-1:0]) |
       (reg_sol_wdata[K_W-1:0] & host_mask[K_W-1:0]);
@@ -160,9 +142,18 @@ module ayb_cfg_store (
       (is_ram_window & ~host_strb_all) | (is_k & k_bad));
   wire host_err = ~is_mapped | (reg_sol_write & host_wr_err);
 
-  assign cfg_reg_err = cfg_reg_ready & host_err;
+  // RAM WINDOW HOLD
+  // A window access waits while the clear after reset or a commit copy holds
+  // that RAM. Writes do not wait for a copy because a copy always runs under
+  // COMMIT_BUSY, which refuses them. A refused access never waits.
+  wire host_hold = is_ram_window & ~host_err &
+      (init_active | (~reg_sol_write & ~ram_free[host_beam]));
+
+  assign cfg_reg_ready = reg_sol_sel & ~host_hold;
+  assign cfg_reg_err   = cfg_reg_ready & host_err;
 
   wire host_wr = cfg_reg_ready & ~host_err & reg_sol_write & ~host_strb_none;
+  wire host_rd = cfg_reg_ready & ~host_err & ~reg_sol_write;
   wire commit_req = host_wr & is_commit & reg_sol_wdata[0];
 
   // HOST READ DATA
@@ -183,12 +174,28 @@ module ayb_cfg_store (
       host_rdata = pend_f[host_beam][AYB_CPLX_W*host_f_index+:AYB_CPLX_W];
     end else if (is_qw) begin
       host_rdata = pend_qw[host_beam][AYB_CPLX_W*host_qw_index+:AYB_CPLX_W];
-    end else if (is_c) begin
-      host_rdata = pend_c_rdata[host_beam];
     end
   end
 
-  assign cfg_reg_rdata = (cfg_reg_ready & ~host_err & ~reg_sol_write) ? host_rdata : {WORD_W{1'b0}};
+  // The register file takes the read data a cycle after the access. CFG_C data
+  // comes straight from the RAM output, which is registered in the RAM.
+  reg [WORD_W-1:0] host_rdata_q;
+  reg host_rd_c_q;
+  reg host_rd_beam_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rdata_q   <= {WORD_W{1'b0}};
+      host_rd_c_q    <= 1'b0;
+      host_rd_beam_q <= 1'b0;
+    end else if (host_rd) begin
+      host_rdata_q   <= host_rdata;
+      host_rd_c_q    <= is_c;
+      host_rd_beam_q <= host_beam;
+    end
+  end
+
+  assign cfg_reg_rdata = host_rd_c_q ? pend_c_rdata[host_rd_beam_q] : host_rdata_q;
 
   // CLEAR AFTER RESET
   // Both copies of C are written with zeros because the RAMs have no reset.
@@ -258,7 +265,7 @@ module ayb_cfg_store (
       wire wr_f = host_wr & host_this & is_f;
       wire wr_qw = host_wr & host_this & is_qw;
       wire wr_c = host_wr & host_this & is_c;
-      wire rd_c = host_go & host_this & is_c & ~reg_sol_write;
+      wire rd_c = host_rd & host_this & is_c;
       wire accept = commit_req & host_this;
 
       // Commit state

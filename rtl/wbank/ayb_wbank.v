@@ -336,6 +336,18 @@ module ayb_wbank (
     end
   end
 
-  assign wb_reg_rdata = (reg_wb_write || wb_err) ? {AYB_APB_DATA_W{1'b0}} : wb_rd_data;
+  // The register file takes the read data a cycle after the access, so the
+  // 256-word mux ends in a flop here and not at the APB port.
+  reg [AYB_APB_DATA_W-1:0] wb_rd_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_rd_data_q <= {AYB_APB_DATA_W{1'b0}};
+    end else if (wb_host_rd) begin
+      wb_rd_data_q <= wb_rd_data;
+    end
+  end
+
+  assign wb_reg_rdata = wb_rd_data_q;
 
 endmodule
