@@ -9,20 +9,26 @@ module ayb_regs_props (
     input wire [ 31:0] pwdata,
     input wire [  3:0] pstrb,
     input wire [  2:0] pprot,
+    input wire [ 31:0] prdata,
     input wire         pready,
     input wire         pslverr,
+    input wire         fetch,          // read data of a unit arrives
     input wire         reg_wb_sel,
     input wire         reg_wb_write,
     input wire [ 15:0] reg_wb_addr,
     input wire [ 31:0] reg_wb_wdata,
     input wire [  3:0] reg_wb_strb,
     input wire         wb_reg_ready,
+    input wire         wb_reg_err,
+    input wire [ 31:0] wb_reg_rdata,
     input wire         reg_sol_sel,
     input wire         reg_sol_write,
     input wire [ 15:0] reg_sol_addr,
     input wire [ 31:0] reg_sol_wdata,
     input wire [  3:0] reg_sol_strb,
     input wire         sol_reg_ready,
+    input wire         sol_reg_err,
+    input wire [ 31:0] sol_reg_rdata,
     input wire [669:0] settings        // every setting driven to the units
 );
 
@@ -65,21 +71,54 @@ module ayb_regs_props (
   always @(*) begin
     if (!rst_n) begin
       assert (!pready);
+      assert (!pslverr);
+      assert (prdata == 32'd0);
       assert (!reg_wb_sel);
       assert (!reg_sol_sel);
     end
   end
 
-  // HOST PORTS
-  // A forwarded request holds still until its unit answers, and the cycle in
-  // which it is answered is the cycle that completes the APB access.
+  // RESPONSE FROM FLOPS
+  // PREADY is high for one cycle, never in the first access cycle, and PRDATA
+  // and PSLVERR are zero outside it.
+  wire f_port_sel = reg_wb_sel || reg_sol_sel;
+  wire f_wb_answer = reg_wb_sel && wb_reg_ready;
+  wire f_sol_answer = reg_sol_sel && sol_reg_ready;
+  wire f_wb_fetch = f_wb_answer && !reg_wb_write && !wb_reg_err;
+  wire f_sol_fetch = f_sol_answer && !reg_sol_write && !sol_reg_err;
+  reg  f_rst_n_q = 1'b0;
+  wire f_ok = f_past && rst_n && f_rst_n_q;
+
+  always @(posedge clk) begin
+    f_rst_n_q <= rst_n;
+  end
+
   always @(*) begin
     assert (!pslverr || pready);
+    assert (prdata == 32'd0 || (pready && !pwrite && !pslverr));
+    assert (!(fetch && pready));
+    assert (!fetch || f_access);
+  end
+
+  always @(posedge clk) begin
+    if (f_ok && pready) begin
+      assert ($past(f_access && !pready));
+    end
+    if (f_ok && $past(pready)) begin
+      assert (!pready);
+    end
+    if (f_past && rst_n && !f_rst_n_q) begin
+      assert (!pready);
+    end
+  end
+
+  // HOST PORTS
+  // A forwarded request carries the APB request, is made only in a cycle that
+  // has not been answered, and holds still until its unit answers.
+  always @(*) begin
     assert (!(reg_wb_sel && reg_sol_sel));
-    assert (!reg_wb_sel || f_access);
-    assert (!reg_sol_sel || f_access);
-    assert (!(reg_wb_sel && wb_reg_ready) || pready);
-    assert (!(reg_sol_sel && sol_reg_ready) || pready);
+    assert (!reg_wb_sel || (f_access && !pready && !fetch));
+    assert (!reg_sol_sel || (f_access && !pready && !fetch));
     assert (!reg_wb_sel || (reg_wb_write == pwrite && reg_wb_addr == paddr &&
         reg_wb_wdata == pwdata && reg_wb_strb == pstrb));
     assert (!reg_sol_sel || (reg_sol_write == pwrite && reg_sol_addr == paddr &&
@@ -87,31 +126,59 @@ module ayb_regs_props (
   end
 
   always @(posedge clk) begin
-    if (f_past && rst_n && $past(rst_n) && $past(reg_wb_sel && !wb_reg_ready)) begin
+    if (f_ok && $past(reg_wb_sel && !wb_reg_ready)) begin
       assert (reg_wb_sel);
       assert ({reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb} == $past(
           {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb}
       ));
     end
-    if (f_past && rst_n && $past(rst_n) && $past(reg_sol_sel && !sol_reg_ready)) begin
+    if (f_ok && $past(reg_sol_sel && !sol_reg_ready)) begin
       assert (reg_sol_sel);
       assert ({reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb} == $past(
           {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb}
       ));
     end
-    if (f_past && $past(reg_wb_sel && wb_reg_ready)) begin
+    if (f_past && $past(f_wb_answer)) begin
       assert (!reg_wb_sel);
     end
-    if (f_past && $past(reg_sol_sel && sol_reg_ready)) begin
+    if (f_past && $past(f_sol_answer)) begin
       assert (!reg_sol_sel);
     end
   end
 
-  // ONE WRITE EFFECT PER ACCESS
-  // Settings change only in the cycle after an accepted write completed.
+  // WAIT STATES
+  // A local access and a unit's write or refusal complete in the cycle after
+  // they are taken. A unit's read completes one cycle later with the data the
+  // unit registered.
   always @(posedge clk) begin
-    if (f_past && rst_n && $past(rst_n) && settings != $past(settings)) begin
-      assert ($past(f_access && pready && pwrite && !pslverr));
+    if (f_ok && $past(f_access && !pready && !fetch && !f_port_sel)) begin
+      assert (pready);
+    end
+    if (f_ok && $past((f_wb_answer || f_sol_answer) && !f_wb_fetch && !f_sol_fetch)) begin
+      assert (pready);
+      assert (pslverr == $past(f_wb_answer ? wb_reg_err : sol_reg_err));
+    end
+    if (f_ok && $past(f_wb_fetch || f_sol_fetch)) begin
+      assert (fetch && !pready && !f_port_sel);
+    end
+    if (f_ok && $past(fetch)) begin
+      assert (pready && !pslverr);
+    end
+    if (f_ok && $past(fetch) && $past(f_wb_fetch, 2)) begin
+      assert (prdata == $past(wb_reg_rdata));
+    end
+    if (f_ok && $past(fetch) && $past(f_sol_fetch, 2)) begin
+      assert (prdata == $past(sol_reg_rdata));
+    end
+  end
+
+  // ONE WRITE EFFECT PER ACCESS
+  // Settings change only at the edge that ends the cycle in which an accepted
+  // local write is taken.
+  always @(posedge clk) begin
+    if (f_ok && settings != $past(settings)) begin
+      assert ($past(f_access && pwrite && !pready && !f_port_sel));
+      assert (pready && !pslverr);
     end
   end
 
@@ -127,20 +194,26 @@ bind ayb_regs ayb_regs_props u_formal_props (
     .pwdata(pwdata),
     .pstrb(pstrb),
     .pprot(pprot),
+    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
+    .fetch(apb_fetch_q),
     .reg_wb_sel(reg_wb_sel),
     .reg_wb_write(reg_wb_write),
     .reg_wb_addr(reg_wb_addr),
     .reg_wb_wdata(reg_wb_wdata),
     .reg_wb_strb(reg_wb_strb),
     .wb_reg_ready(wb_reg_ready),
+    .wb_reg_err(wb_reg_err),
+    .wb_reg_rdata(wb_reg_rdata),
     .reg_sol_sel(reg_sol_sel),
     .reg_sol_write(reg_sol_write),
     .reg_sol_addr(reg_sol_addr),
     .reg_sol_wdata(reg_sol_wdata),
     .reg_sol_strb(reg_sol_strb),
     .sol_reg_ready(sol_reg_ready),
+    .sol_reg_err(sol_reg_err),
+    .sol_reg_rdata(sol_reg_rdata),
     .settings({
       reg_cal,
       reg_align,
@@ -176,6 +249,7 @@ module ayb_regs_formal (
   `include "ayb_regmap.vh"
 
   wire rst_sync_n;
+  wire [31:0] prdata;
   wire pready;
   wire pslverr;
 
@@ -195,16 +269,27 @@ module ayb_regs_formal (
   end
 
   // The block leaves reset in the cycle that begins at the second rising edge
-  // with the raw reset high, and a register access then completes.
+  // with the raw reset high. A register read whose first access cycle is that
+  // cycle completes in the next one.
+  wire f_out = rst_n && f_high == 2'b11;
+  reg  f_out_q = 1'b0;
+  reg  f_first_read_q = 1'b0;
+
+  always @(posedge clk) begin
+    f_out_q <= f_out;
+    f_first_read_q <= f_out && !f_out_q && psel && penable && !pwrite &&
+        paddr[15:2] == AYB_REG_ID[15:2];
+  end
+
   always @(*) begin
-    if (!(rst_n && f_high == 2'b11)) begin
+    if (!f_out) begin
       assert (!pready);
     end
-    if (rst_n && f_high == 2'b11) begin
+    if (f_out) begin
       assert (rst_sync_n);
     end
-    if (rst_n && f_high == 2'b11 && psel && penable && !pwrite && paddr == AYB_REG_ID) begin
-      assert (pready && !pslverr);
+    if (f_out && f_first_read_q) begin
+      assert (pready && !pslverr && prdata == AYB_ID_VALUE);
     end
   end
 
@@ -224,7 +309,7 @@ module ayb_regs_formal (
       .pwdata            (pwdata),
       .pstrb             (pstrb),
       .pprot             (pprot),
-      .prdata            (),
+      .prdata            (prdata),
       .pready            (pready),
       .pslverr           (pslverr),
       .irq               (),

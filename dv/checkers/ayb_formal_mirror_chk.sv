@@ -440,37 +440,70 @@ module ayb_regs_mirror_chk (
     input logic [ 15:0] paddr,
     input logic [ 31:0] pwdata,
     input logic [  3:0] pstrb,
+    input logic [ 31:0] prdata,
     input logic         pready,
     input logic         pslverr,
+    input logic         fetch,          // read data of a unit arrives
     input logic         reg_wb_sel,
     input logic         reg_wb_write,
     input logic [ 15:0] reg_wb_addr,
     input logic [ 31:0] reg_wb_wdata,
     input logic [  3:0] reg_wb_strb,
     input logic         wb_reg_ready,
+    input logic         wb_reg_err,
+    input logic [ 31:0] wb_reg_rdata,
     input logic         reg_sol_sel,
     input logic         reg_sol_write,
     input logic [ 15:0] reg_sol_addr,
     input logic [ 31:0] reg_sol_wdata,
     input logic [  3:0] reg_sol_strb,
     input logic         sol_reg_ready,
+    input logic         sol_reg_err,
+    input logic [ 31:0] sol_reg_rdata,
     input logic [669:0] settings        // every setting driven to the units
 );
 
   wire mir_access = psel && penable;
+  wire mir_port_sel = reg_wb_sel || reg_sol_sel;
+  wire mir_wb_answer = reg_wb_sel && wb_reg_ready;
+  wire mir_sol_answer = reg_sol_sel && sol_reg_ready;
+  wire mir_wb_fetch = mir_wb_answer && !reg_wb_write && !wb_reg_err;
+  wire mir_sol_fetch = mir_sol_answer && !reg_sol_write && !sol_reg_err;
+  wire mir_answer_err = mir_wb_answer ? wb_reg_err : sol_reg_err;
   wire [52:0] mir_wb_request = {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb};
   wire [52:0] mir_sol_request = {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb};
 
   logic [669:0] mir_settings_q;
-  logic mir_write_done_q;
+  logic mir_write_taken_q;
+  logic mir_open_q;
+  logic mir_local_q;
+  logic mir_reply_q;
+  logic mir_reply_err_q;
+  logic mir_fetch_q;
+  logic mir_fetch_wb_q;
+  logic mir_pready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mir_settings_q   <= '0;
-      mir_write_done_q <= 1'b0;
+      mir_settings_q    <= '0;
+      mir_write_taken_q <= 1'b0;
+      mir_open_q        <= 1'b0;
+      mir_local_q       <= 1'b0;
+      mir_reply_q       <= 1'b0;
+      mir_reply_err_q   <= 1'b0;
+      mir_fetch_q       <= 1'b0;
+      mir_fetch_wb_q    <= 1'b0;
+      mir_pready_q      <= 1'b0;
     end else begin
-      mir_settings_q   <= settings;
-      mir_write_done_q <= mir_access && pready && pwrite && !pslverr;
+      mir_settings_q    <= settings;
+      mir_write_taken_q <= mir_access && pwrite && !pready && !mir_port_sel;
+      mir_open_q        <= mir_access && !pready;
+      mir_local_q       <= mir_access && !pready && !fetch && !mir_port_sel;
+      mir_reply_q       <= (mir_wb_answer || mir_sol_answer) && !mir_wb_fetch && !mir_sol_fetch;
+      mir_reply_err_q   <= mir_answer_err;
+      mir_fetch_q       <= mir_wb_fetch || mir_sol_fetch;
+      mir_fetch_wb_q    <= mir_wb_fetch;
+      mir_pready_q      <= pready;
     end
   end
 
@@ -484,21 +517,36 @@ module ayb_regs_mirror_chk (
   end
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !reg_wb_sel && !reg_sol_sel);
+  assert property (@(posedge clk)
+      !rst_n |-> !pready && !pslverr && prdata == '0 && !reg_wb_sel && !reg_sol_sel);
 
-  // HOST PORTS
+  a_no_ready_after_release :
+  assert property (@(posedge clk) rst_n && !mir_settled_q |-> !pready);
+
+  // RESPONSE FROM FLOPS
   a_err_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !pslverr || pready);
 
+  a_rdata_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prdata == '0 || (pready && !pwrite && !pslverr));
+
+  a_fetch_no_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !pready && mir_access);
+
+  a_ready_after_access :
+  assert property (@(posedge clk) disable iff (!rst_n) mir_settled_q && pready |-> mir_open_q);
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) mir_pready_q |-> !pready);
+
+  // HOST PORTS
   a_one_unit :
   assert property (@(posedge clk) disable iff (!rst_n) !(reg_wb_sel && reg_sol_sel));
 
   a_sel_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) (reg_wb_sel || reg_sol_sel) |-> mir_access);
-
-  a_answer_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_wb_sel && wb_reg_ready) || (reg_sol_sel && sol_reg_ready) |-> pready);
+      mir_port_sel |-> mir_access && !pready && !fetch);
 
   a_wb_request_is_apb :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -521,16 +569,34 @@ module ayb_regs_mirror_chk (
   ));
 
   a_wb_answer_once :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_wb_sel && wb_reg_ready |=> !reg_wb_sel);
+  assert property (@(posedge clk) disable iff (!rst_n) mir_wb_answer |=> !reg_wb_sel);
 
   a_sol_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mir_sol_answer |=> !reg_sol_sel);
+
+  // WAIT STATES
+  a_local_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) mir_settled_q && mir_local_q |-> pready);
+
+  a_unit_reply :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_sol_sel && sol_reg_ready |=> !reg_sol_sel);
+      mir_settled_q && mir_reply_q |-> pready && pslverr == mir_reply_err_q);
+
+  a_unit_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mir_settled_q && mir_fetch_q |-> fetch && !pready && !mir_port_sel);
+
+  a_fetch_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mir_settled_q && fetch |=> pready && !pslverr &&
+      prdata == $past(
+      mir_fetch_wb_q ? wb_reg_rdata : sol_reg_rdata
+  ));
 
   // ONE WRITE EFFECT PER ACCESS
   a_setting_by_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mir_settled_q && settings != mir_settings_q |-> mir_write_done_q);
+      mir_settled_q && settings != mir_settings_q |-> mir_write_taken_q && pready && !pslverr);
 
 endmodule
 
@@ -541,6 +607,7 @@ module ayb_reset_mirror_chk (
     input logic        penable,
     input logic        pwrite,
     input logic [15:0] paddr,
+    input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr
 );
@@ -548,19 +615,29 @@ module ayb_reset_mirror_chk (
   `include "ayb_regmap.vh"
 
   logic [1:0] mir_high;  // raw reset high at the last two edges
+  logic mir_out_q;
+  logic mir_first_read_q;
+  wire mir_out = rst_n && mir_high == 2'b11;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mir_high <= 2'b00;
-    else mir_high <= {mir_high[0], 1'b1};
+    if (!rst_n) begin
+      mir_high         <= 2'b00;
+      mir_out_q        <= 1'b0;
+      mir_first_read_q <= 1'b0;
+    end else begin
+      mir_high <= {mir_high[0], 1'b1};
+      mir_out_q <= mir_out;
+      mir_first_read_q <= mir_out && !mir_out_q && psel && penable && !pwrite &&
+          paddr[15:2] == AYB_REG_ID[15:2];
+    end
   end
 
   a_pready_after_release :
-  assert property (@(posedge clk) pready |-> rst_n && mir_high == 2'b11);
+  assert property (@(posedge clk) pready |-> mir_out);
 
   a_first_access_completes :
   assert property (@(posedge clk)
-      rst_n && mir_high == 2'b11 && psel && penable && !pwrite && paddr == AYB_REG_ID |->
-      pready && !pslverr);
+      mir_out && mir_first_read_q |-> pready && !pslverr && prdata == AYB_ID_VALUE);
 
 endmodule
 
@@ -704,20 +781,26 @@ bind ayb_regs ayb_regs_mirror_chk u_formal_mirror (
     .paddr(paddr),
     .pwdata(pwdata),
     .pstrb(pstrb),
+    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
+    .fetch(apb_fetch_q),
     .reg_wb_sel(reg_wb_sel),
     .reg_wb_write(reg_wb_write),
     .reg_wb_addr(reg_wb_addr),
     .reg_wb_wdata(reg_wb_wdata),
     .reg_wb_strb(reg_wb_strb),
     .wb_reg_ready(wb_reg_ready),
+    .wb_reg_err(wb_reg_err),
+    .wb_reg_rdata(wb_reg_rdata),
     .reg_sol_sel(reg_sol_sel),
     .reg_sol_write(reg_sol_write),
     .reg_sol_addr(reg_sol_addr),
     .reg_sol_wdata(reg_sol_wdata),
     .reg_sol_strb(reg_sol_strb),
     .sol_reg_ready(sol_reg_ready),
+    .sol_reg_err(sol_reg_err),
+    .sol_reg_rdata(sol_reg_rdata),
     .settings({
       reg_cal,
       reg_align,
@@ -737,6 +820,7 @@ bind ayb_top ayb_reset_mirror_chk u_formal_reset_mirror (
     .penable(penable),
     .pwrite (pwrite),
     .paddr  (paddr),
+    .prdata (prdata),
     .pready (pready),
     .pslverr(pslverr)
 );

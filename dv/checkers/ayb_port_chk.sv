@@ -25,7 +25,7 @@ module ayb_port_chk (
   `include "ayb_params.vh"
   `include "ayb_regmap.vh"
 
-  localparam int CHK_MAX_WAIT = 410;  // 400 for a RAM window, 9 after a swap, margin
+  localparam int CHK_MAX_WAIT = 515;  // a CFG_C read behind the clear and a commit copy
 
   // START OF CHECKING
   // Outputs hold random values until the first edge with reset low.
@@ -46,11 +46,19 @@ module ayb_port_chk (
   wire chk_done = psel && penable && pready;
   wire chk_write_ok = chk_done && pwrite && !pslverr && pprot[0];
 
-  logic [8:0] chk_wait_q;
+  logic [9:0] chk_wait_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_wait_q <= '0;
-    else if (psel && penable && !pready) chk_wait_q <= chk_wait_q + 9'd1;
+    else if (psel && penable && !pready) chk_wait_q <= chk_wait_q + 10'd1;
     else chk_wait_q <= '0;
+  end
+
+  // An access is taken in the cycle before it completes, or two before for a
+  // read of unit data. Writes are always taken in the cycle before.
+  logic chk_beat_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_beat_q <= 1'b0;
+    else chk_beat_q <= chk_beat;
   end
 
   // PER BEAM PORT VIEW
@@ -76,7 +84,8 @@ module ayb_port_chk (
     wire arm_write = chk_write_ok && pstrb == 4'hF
                      && paddr[15:2] == chk_beam_base[b][15:2] + AYB_BEAM_ARM_LO[15:2];
 
-    // enable applies to the beat on the ports in the cycle of the write
+    // enable applies to the beat on the ports in the cycle the write is taken,
+    // so each beat is entered one cycle late, once its enable is known
     logic enable_q;
     logic adaptive_seen_q;
     wire enable_now = ctrl_write ? pwdata[AYB_BEAM_ENABLE_BIT] : enable_q;
@@ -101,7 +110,7 @@ module ayb_port_chk (
         expect_q <= '0;
         arm_q <= '0;
       end else begin
-        expect_q <= {expect_q[AYB_LATENCY-2:0], chk_beat && enable_now};
+        expect_q <= {expect_q[AYB_LATENCY-2:0], chk_beat_q && enable_now};
         arm_q <= {arm_q[AYB_LATENCY-2:0], arm_write};
       end
     end
@@ -109,7 +118,7 @@ module ayb_port_chk (
     // bank bits at the output change only after an arm of a manual beam
     logic last_bank_q;
     logic [3:0] arms_q;
-    wire [3:0] arms_now = arms_q + {3'b000, arm_q[AYB_LATENCY-1]};
+    wire [3:0] arms_now = arms_q + {3'b000, arm_q[AYB_LATENCY-2]};
     wire bank0 = chk_tuser[b][1];
     wire bank1 = chk_tuser[b][3];
     wire [1:0] changes = {1'b0, bank0 != last_bank_q} + {1'b0, bank1 != bank0};
@@ -127,13 +136,13 @@ module ayb_port_chk (
     end
 
     a_latency :
-    assert property (@(posedge clk) disable iff (!chk_started) chk_tvalid[b] == expect_q[AYB_LATENCY-1])
+    assert property (@(posedge clk) disable iff (!chk_started) chk_tvalid[b] == expect_q[AYB_LATENCY-2])
     else
       $error(
           "beam %0d: tvalid %0d, expected %0d from the beat %0d clocks earlier",
           b,
           chk_tvalid[b],
-          expect_q[AYB_LATENCY-1],
+          expect_q[AYB_LATENCY-2],
           AYB_LATENCY
       );
 
@@ -180,8 +189,16 @@ module ayb_port_chk (
     !chk_active |-> !pready && !irq && !beam0_tvalid && !beam1_tvalid)
   else $error("PREADY, irq or tvalid high while the block is in reset");
 
+  a_no_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
+  else $error("PREADY high in the first access cycle");
+
+  a_response_quiet :
+  assert property (@(posedge clk) disable iff (!chk_started) !pready |-> !pslverr && prdata == '0)
+  else $error("PSLVERR or PRDATA not zero outside a completing cycle");
+
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_wait_q <= 9'(CHK_MAX_WAIT))
+  assert property (@(posedge clk) disable iff (!rst_n) chk_wait_q <= 10'(CHK_MAX_WAIT))
   else $error("APB access waited more than %0d cycles", CHK_MAX_WAIT);
 
 endmodule

@@ -28,12 +28,14 @@ module ayb_regs_chk (
     input logic [ 31:0] reg_wb_wdata,
     input logic [  3:0] reg_wb_strb,
     input logic         wb_reg_ready,
+    input logic         wb_reg_err,
     input logic         reg_sol_sel,
     input logic         reg_sol_write,
     input logic [ 15:0] reg_sol_addr,
     input logic [ 31:0] reg_sol_wdata,
     input logic [  3:0] reg_sol_strb,
-    input logic         sol_reg_ready
+    input logic         sol_reg_ready,
+    input logic         sol_reg_err
 );
 
   `include "ayb_params.vh"
@@ -42,7 +44,10 @@ module ayb_regs_chk (
   // ACCESS CLASSES
   logic access;
   logic done;
-  logic local_access;
+  logic open_q;
+  logic first_access;
+  logic local_first;
+  logic local_write_q;
   logic local_write;
   logic [15:0] word_addr;
   logic elem_write;
@@ -54,9 +59,23 @@ module ayb_regs_chk (
   logic [52:0] sol_request;
 
   assign access = psel && penable;
-  assign done = access && pready;
-  assign local_access = access && !reg_wb_sel && !reg_sol_sel;
-  assign local_write = done && pwrite && !pslverr && !reg_wb_sel && !reg_sol_sel;
+  assign done   = access && pready;
+
+  // A local write is taken in the cycle before it completes, with no unit
+  // selected. Reads are the only accesses that wait for unit data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      local_write_q <= 1'b0;
+    end else begin
+      open_q <= access && !pready;
+      local_write_q <= access && !pready && pwrite && !reg_wb_sel && !reg_sol_sel;
+    end
+  end
+
+  assign first_access = access && !open_q;
+  assign local_first = first_access && !reg_wb_sel && !reg_sol_sel;
+  assign local_write = done && pwrite && !pslverr && local_write_q;
   assign word_addr = {paddr[15:2], 2'b00};
   assign elem_write = local_write && word_addr >= AYB_REG_ELEM_BASE &&
       word_addr < AYB_REG_ELEM_BASE + 16'(AYB_ELEM_STRIDE * AYB_NUM_ELEM);
@@ -69,11 +88,10 @@ module ayb_regs_chk (
   assign wb_request = {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb};
   assign sol_request = {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb};
 
-  // A setting changes only at the edge that ends a completing, accepted write.
+  // A setting changes only at the edge that ends the cycle in which an accepted
+  // write is taken, so it is new in the completing cycle.
   property p_set_by(logic changed, logic write);
-    @(posedge clk) disable iff (!rst_n) changed |-> $past(
-        write
-    );
+    @(posedge clk) disable iff (!rst_n) changed |-> write;
   endproperty
 
   // A host port holds its request until the unit answers.
@@ -94,8 +112,16 @@ module ayb_regs_chk (
   assert property (@(posedge clk) !rst_n |-> !reg_wb_sel && !reg_sol_sel);
 
   // APB RESPONSE
-  a_local_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) local_access |-> pready);
+  a_no_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) first_access |-> !pready);
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  a_local_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) local_first |=> pready);
+  a_rdata_only_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) prdata != '0 |-> done && !pwrite);
   a_slverr_only_on_done :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> done);
   a_refused_read_zero :
@@ -112,10 +138,26 @@ module ayb_regs_chk (
   assert property (@(posedge clk) !(reg_wb_sel && reg_sol_sel));
   a_port_write_privileged :
   assert property (@(posedge clk) (reg_wb_sel || reg_sol_sel) && pwrite |-> pprot[0]);
-  a_wb_ready_completes :
-  assert property (@(posedge clk) reg_wb_sel && wb_reg_ready |-> pready);
-  a_sol_ready_completes :
-  assert property (@(posedge clk) reg_sol_sel && sol_reg_ready |-> pready);
+  a_wb_sel_unanswered :
+  assert property (@(posedge clk) reg_wb_sel |-> !pready);
+  a_sol_sel_unanswered :
+  assert property (@(posedge clk) reg_sol_sel |-> !pready);
+  a_wb_write_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_wb_sel && wb_reg_ready && (reg_wb_write || wb_reg_err) |=> pready && pslverr == $past(
+      wb_reg_err
+  ));
+  a_sol_write_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_sol_sel && sol_reg_ready && (reg_sol_write || sol_reg_err) |=> pready && pslverr == $past(
+      sol_reg_err
+  ));
+  a_wb_read_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_wb_sel && wb_reg_ready && !reg_wb_write && !wb_reg_err |=> !pready ##1 pready && !pslverr);
+  a_sol_read_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_sol_sel && sol_reg_ready && !reg_sol_write && !sol_reg_err |=> !pready ##1 pready && !pslverr);
   a_wb_sel_held :
   assert property (p_held(reg_wb_sel, wb_reg_ready, wb_request));
   a_sol_sel_held :
@@ -157,7 +199,7 @@ module ayb_regs_chk (
   c_port_wait_sol :
   cover property (@(posedge clk) disable iff (!rst_n) reg_sol_sel && !sol_reg_ready);
   c_local_error :
-  cover property (@(posedge clk) disable iff (!rst_n) local_access && pslverr);
+  cover property (@(posedge clk) disable iff (!rst_n) local_first ##1 pslverr);
   c_run_cleared :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(reg_run));
 
@@ -192,10 +234,12 @@ bind ayb_regs ayb_regs_chk u_regs_chk (
     .reg_wb_wdata     (reg_wb_wdata),
     .reg_wb_strb      (reg_wb_strb),
     .wb_reg_ready     (wb_reg_ready),
+    .wb_reg_err       (wb_reg_err),
     .reg_sol_sel      (reg_sol_sel),
     .reg_sol_write    (reg_sol_write),
     .reg_sol_addr     (reg_sol_addr),
     .reg_sol_wdata    (reg_sol_wdata),
     .reg_sol_strb     (reg_sol_strb),
-    .sol_reg_ready    (sol_reg_ready)
+    .sol_reg_ready    (sol_reg_ready),
+    .sol_reg_err      (sol_reg_err)
 );
