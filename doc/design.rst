@@ -141,13 +141,25 @@ and to the solver (beam offsets 0x030 to 0x05C and 0x300 to 0x7FC) are passed on
 host port:
 
 * ``reg_X_sel`` is high in every access cycle of an access to that unit (PSEL and
-  PENABLE high) until the unit answers.
-* The unit drives ``X_reg_ready`` high in the completing cycle, which may be the
-  first (a combinational answer) or later (wait states). ``X_reg_err`` and
-  ``X_reg_rdata`` are valid in that cycle.
+  PENABLE high) until the unit answers, and low once PREADY is on its way.
+* The unit drives ``X_reg_ready`` high in the cycle in which it takes the access,
+  which is the first access cycle unless the unit holds the access (a shadow
+  write after a swap, a RAM window during the clear or a commit copy).
+  ``X_reg_err`` is valid in that cycle.
 * A write takes effect in the cycle in which ``reg_X_sel`` and ``X_reg_ready`` are
   both high, and only if ``X_reg_err`` is low. The unit applies PSTRB and its own
   refusal rules.
+* A read that the unit accepts registers its data in the unit, and
+  ``X_reg_rdata`` holds it in the next cycle. CFG_C data is the registered
+  output of the RAM itself.
+
+PREADY, PSLVERR and PRDATA are flops in the register file. A local access, a
+unit's write and every refusal are answered in the cycle after they are taken.
+A unit's read is answered one cycle later, when its registered data arrives
+(``apb_fetch_q``). While an answer is pending the register file masks the access
+phase, so neither it nor a unit sees the access again. No path runs from an APB
+input to an APB output, and the weight bank's 256-word read mux ends in a flop
+inside the weight bank.
 
 Adaptation budget
 -----------------

@@ -74,15 +74,20 @@ with their group and are proved like the others.
      - **fail**, 1 s
    * - ``ayb_regs``
      - PREADY is low while the block is in reset and until the raw reset has been
-       high at two rising edges, and a register access completes in the first
-       cycle after that. A request on a unit's host port carries the APB request
-       unchanged, holds still until the unit answers, is answered in the cycle
-       that completes the APB access and is gone in the next, so each access has
-       one write effect. PSLVERR comes only with PREADY, the two host ports are
-       never selected together, and no setting changes except in the cycle after
-       an accepted write.
-     - k-induction, depth 4
-     - pass, 2 s
+       high at two rising edges, and a register read whose first access cycle is
+       the first cycle out of reset completes in the next cycle with its data.
+       PREADY is high only in an access cycle that follows an unanswered access
+       cycle, so never in the first, and for one cycle at a time. PRDATA and
+       PSLVERR are zero outside it. A local access, a unit's write and a unit's
+       refusal complete in the cycle after they are taken, and a unit's read one
+       cycle later with the data the unit registered. A request on a unit's host
+       port carries the APB request unchanged, is made only while the access is
+       unanswered, holds still until the unit answers and is gone in the next
+       cycle, so each access has one write effect. The two host ports are never
+       selected together, and no setting changes except at the end of the cycle
+       in which an accepted local write is taken.
+     - k-induction, depth 8
+     - pass, 3 s
    * - ``ayb_cov``
      - While a finished window is handed over (``cov_win_ready`` high) the
        accumulator RAM sees no write-back and no pass read, and no window
@@ -111,7 +116,9 @@ Assumptions
   drops its request. The host port is free.
 * Register file: the host follows APB4 (setup then access, the request held
   until PREADY, PENABLE low after completion). The units' answers are free, so
-  any number of wait states is covered.
+  any number of wait states is covered. The raw reset is low in the first cycle
+  and free after it, so reset can be asserted in any cycle, including inside an
+  access.
 * Covariance estimator: ``pst_valid_s6`` is ``ing_beat_valid_s1`` five cycles
   later. Commands, release and row requests are free.
 
