@@ -27,18 +27,13 @@ Missed or unmeasured targets
      - ``make synth`` has synthesized and timed ingest, pre-steering, the
        covariance estimator, the weight bank and the register file alone, each
        with positive slack at 360 MHz at the slow corner before placement (worst
-       +327 ps in the weight bank). The combiner (about 1.6 million cells) and the
+       +542 ps in the weight bank). The combiner (about 1.6 million cells) and the
        solver have not been synthesized, and the whole design (estimated at 4.5
        million cells) has not been synthesized or timed on this machine.
    * - layout
      - ``make pnr`` does not exist yet. No layout, no hold analysis and no fast
        corner have been run, and the gate-level check from unknown state in Icarus
        has not been run.
-   * - APB read path
-     - A read of a weight-bank register goes from ``paddr`` through the register
-       file's decode, the weight bank's mux and back to ``prdata`` in one cycle.
-       Its slack at the top level has not been measured; the unit runs suggest
-       about +150 ps before wires.
 
 Weaknesses
 ----------

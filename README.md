@@ -58,7 +58,7 @@ simulation models. Nothing has been measured on a layout.
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
-| timing at 360 MHz, slow corner, before placement | no negative slack | ingest +901 ps, pre-steering +1,446 ps, covariance +1,221 ps, weight bank +327 ps, register file +400 ps; combiner, solver and the whole block not yet run | `make synth SYNTH_TOP=ayb_<unit>` |
+| timing at 360 MHz, slow corner, before placement | no negative slack | ingest +901 ps, pre-steering +1,446 ps, covariance +1,221 ps, weight bank +542 ps, register file +648 ps; combiner, solver and the whole block not yet run | `make synth SYNTH_TOP=ayb_<unit>` |
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
