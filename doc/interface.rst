@@ -451,8 +451,8 @@ write or of a request means its cycle t.
        COMMIT_BUSY, out-of-range value), whatever its address
      - first access cycle
      - 1
-   * - read of a register of the global or element block, BEAM_CTRL or
-       BEAM_STATUS
+   * - read of a register of the global block other than COUNTER_LO and
+       COUNTER_HI, of the element block, BEAM_CTRL or BEAM_STATUS
      - first access cycle
      - 1
    * - write to any register or field outside CFG_QW, CFG_C and the shadow

@@ -119,9 +119,9 @@ module ayb_regs (
   endfunction
 
   // ACCESS PHASE
-  // An access is taken in one cycle and answered from flops. While its answer
-  // is on the way the request must not be seen again, so the access phase is
-  // masked until PENABLE has dropped.
+  // An access is taken in one cycle and answered from flops. The request is
+  // still on the bus while its answer is on the way, so the access phase is
+  // masked in those cycles to keep it from being taken twice.
   reg apb_fetch_q;  // read data of a unit arrives
   reg apb_fetch_wb_q;
 
