@@ -67,34 +67,13 @@ module ayb_cmb_lane (
   genvar i;
   generate
     for (i = 0; i < AYB_NUM_DOF; i = i + 1) begin : g_dof
-      wire signed [AYB_WEIGHT_W-1:0] cmb_w_re = cmb_weights_s7[AYB_CPLX_W*i+:AYB_WEIGHT_W];
-      wire signed [AYB_WEIGHT_W-1:0] cmb_w_im =
-          cmb_weights_s7[AYB_CPLX_W*i+AYB_WEIGHT_W+:AYB_WEIGHT_W];
-      wire signed [AYB_SAMPLE_W-1:0] cmb_x_re = cmb_win_s7[AYB_CPLX_W*i+:AYB_SAMPLE_W];
-      wire signed [AYB_SAMPLE_W-1:0] cmb_x_im = cmb_win_s7[AYB_CPLX_W*i+AYB_SAMPLE_W+:AYB_SAMPLE_W];
-
-      reg signed [AYB_PROD_W-1:0] cmb_rr_s8;
-      reg signed [AYB_PROD_W-1:0] cmb_ii_s8;
-      reg signed [AYB_PROD_W-1:0] cmb_ri_s8;
-      reg signed [AYB_PROD_W-1:0] cmb_ir_s8;
-
-      always @(posedge clk) begin
-        cmb_rr_s8 <= cmb_w_re * cmb_x_re;
-        cmb_ii_s8 <= cmb_w_im * cmb_x_im;
-        cmb_ri_s8 <= cmb_w_re * cmb_x_im;
-        cmb_ir_s8 <= cmb_w_im * cmb_x_re;
-      end
-
-      reg [LEAF_W-1:0] cmb_re_s9;
-      reg [LEAF_W-1:0] cmb_im_s9;
-
-      always @(posedge clk) begin
-        cmb_re_s9 <= {cmb_rr_s8[AYB_PROD_W-1], cmb_rr_s8} + {cmb_ii_s8[AYB_PROD_W-1], cmb_ii_s8};
-        cmb_im_s9 <= {cmb_ri_s8[AYB_PROD_W-1], cmb_ri_s8} - {cmb_ir_s8[AYB_PROD_W-1], cmb_ir_s8};
-      end
-
-      assign cmb_leaf_s9[LEAF_W*i+:LEAF_W] = cmb_re_s9;
-      assign cmb_leaf_s9[LEAF_W*(AYB_NUM_DOF+i)+:LEAF_W] = cmb_im_s9;
+      ayb_cmb_prod u_prod (
+          .clk          (clk),
+          .cmb_weight_s7(cmb_weights_s7[AYB_CPLX_W*i+:AYB_CPLX_W]),
+          .cmb_sample_s7(cmb_win_s7[AYB_CPLX_W*i+:AYB_CPLX_W]),
+          .cmb_re_s9    (cmb_leaf_s9[LEAF_W*i+:LEAF_W]),
+          .cmb_im_s9    (cmb_leaf_s9[LEAF_W*(AYB_NUM_DOF+i)+:LEAF_W])
+      );
     end
   endgenerate
 
