@@ -35,7 +35,7 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS (outside CI)
-# make synth runs the OpenROAD flow's synthesis on every part of SYNTH_TOP, each in
+# make synth runs the OpenROAD flow's Yosys step on every part of SYNTH_TOP, each in
 # its own run with the parts below it as black boxes, stitches the netlists and
 # times the result at the slow corner. SYNTH_TOP=ayb_<unit> does the same for one
 # unit.
@@ -50,14 +50,17 @@ SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile
   FLOW_VARIANT=part
 
 # PARTS
-# One lane of the combiner is a quarter of the block, so it is mapped once and
-# instantiated four times. The other units are mapped whole.
+# The combiner is about a third of the block and repeats one tap product 256
+# times, so the product and the lane around it are each mapped once and
+# instantiated 256 and 4 times. The other units are mapped whole.
 SYNTH_UNITS := ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov ayb_solver \
   ayb_regs
 ifeq ($(SYNTH_TOP),ayb_top)
-  SYNTH_PARTS := ayb_cmb_lane $(SYNTH_UNITS) ayb_top
+  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane $(SYNTH_UNITS) ayb_top
 else ifeq ($(SYNTH_TOP),ayb_combiner)
-  SYNTH_PARTS := ayb_cmb_lane ayb_combiner
+  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane ayb_combiner
+else ifeq ($(SYNTH_TOP),ayb_cmb_lane)
+  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane
 else
   SYNTH_PARTS := $(SYNTH_TOP)
 endif
@@ -67,24 +70,49 @@ synth-parts:
 	mkdir -p $(SYN_WORK)
 	set -o pipefail; for part in $(SYNTH_PARTS); do \
 	  echo "== synthesis of $$part"; \
-	  TMPDIR=/tmp $(SYN_FLOW) SYNTH_TOP=$$part synth > $(SYN_WORK)/$${part}_synth.log 2>&1 \
+	  TMPDIR=/tmp $(SYN_FLOW) SYNTH_TOP=$$part \
+	    $(SYN_WORK)/results/asap7/$$part/part/1_2_yosys.v > $(SYN_WORK)/$${part}_synth.log 2>&1 \
 	    || { tail -20 $(SYN_WORK)/$${part}_synth.log; exit 1; }; \
 	  test -s $(SYN_WORK)/results/asap7/$$part/part/1_2_yosys.v \
 	    && test -s $(SYN_WORK)/reports/asap7/$$part/part/synth_stat.txt \
 	    || { echo "no netlist or statistics of $$part"; exit 1; }; \
 	done
 
-synth: synth-parts
-	mkdir -p $(SYN_REPORTS)
-	rm -f $(SYN_REPORTS)/summary.txt $(SYN_NETLIST)
-	syn/stitch.sh $(SYN_NETLIST) $(SYNTH_TOP) \
-	  $(foreach part,$(SYNTH_PARTS),$(SYN_WORK)/results/asap7/$(part)/part/1_2_yosys.v)
-	set -o pipefail; libs="$$($(SYN_FLOW) SYNTH_TOP=$(SYNTH_TOP) print-LIB_FILES \
+# A part repeated hundreds of times enters the timing of its parent as its own
+# timing model, so the timer holds the rest of the block in memory.
+SYNTH_ABSTRACTS := $(filter-out $(SYNTH_TOP),$(filter ayb_cmb_prod,$(SYNTH_PARTS)))
+SYN_ABSTRACT_DIR := $(SYN_WORK)/abstract
+SYN_STITCHED := $(filter-out $(SYNTH_ABSTRACTS),$(SYNTH_PARTS))
+SYN_STA_SETUP := export TIMING_LIBS="$$($(SYN_FLOW) SYNTH_TOP=$(SYNTH_TOP) print-LIB_FILES \
 	  | sed -n 's/^LIB_FILES: //p')"; \
-	  test -n "$$libs"; \
-	  TIMING_LIBS="$$libs" TIMING_TOP=$(SYNTH_TOP) TIMING_NETLIST=$(SYN_NETLIST) \
-	  TIMING_SDC=$(abspath syn/constraint.sdc) TIMING_SUMMARY=$(SYN_REPORTS)/summary.txt \
-	  sta -no_init -no_splash -exit syn/timing.tcl 2>&1 | tee $(SYN_REPORTS)/timing.rpt
+	  test -n "$$TIMING_LIBS" || exit 1; \
+	  export TIMING_SDC=$(abspath syn/constraint.sdc)
+SYN_STA := sta -no_init -no_splash -exit syn/timing.tcl
+
+synth: synth-parts
+	mkdir -p $(SYN_REPORTS) $(SYN_ABSTRACT_DIR)
+	rm -f $(SYN_REPORTS)/summary.txt $(SYN_NETLIST)
+	set -o pipefail; $(SYN_STA_SETUP); for part in $(SYNTH_ABSTRACTS); do \
+	  rm -f $(SYN_ABSTRACT_DIR)/$$part.*; \
+	  syn/stitch.sh $(SYN_ABSTRACT_DIR)/$$part.v $$part \
+	    $(SYN_WORK)/results/asap7/$$part/part/1_2_yosys.v || exit 1; \
+	  TIMING_TOP=$$part TIMING_NETLIST=$(SYN_ABSTRACT_DIR)/$$part.v \
+	  TIMING_SUMMARY=$(SYN_ABSTRACT_DIR)/$$part.summary.txt \
+	  TIMING_MODEL=$(SYN_ABSTRACT_DIR)/$$part.lib \
+	  TIMING_MODEL_COUNTS=$(SYN_ABSTRACT_DIR)/$$part.counts \
+	  $(SYN_STA) > $(SYN_ABSTRACT_DIR)/$$part.timing.rpt 2>&1 \
+	    || { tail -20 $(SYN_ABSTRACT_DIR)/$$part.timing.rpt; exit 1; }; \
+	  test -s $(SYN_ABSTRACT_DIR)/$$part.lib && test -s $(SYN_ABSTRACT_DIR)/$$part.counts \
+	    || exit 1; \
+	  cat $(SYN_ABSTRACT_DIR)/$$part.summary.txt; \
+	done
+	STITCH_ABSTRACTS="$(SYNTH_ABSTRACTS)" syn/stitch.sh $(SYN_NETLIST) $(SYNTH_TOP) \
+	  $(foreach part,$(SYN_STITCHED),$(SYN_WORK)/results/asap7/$(part)/part/1_2_yosys.v)
+	set -o pipefail; $(SYN_STA_SETUP); TIMING_TOP=$(SYNTH_TOP) TIMING_NETLIST=$(SYN_NETLIST) \
+	  TIMING_SUMMARY=$(SYN_REPORTS)/summary.txt \
+	  TIMING_ABSTRACTS="$(foreach part,$(SYNTH_ABSTRACTS),$(SYN_ABSTRACT_DIR)/$(part).lib \
+	    $(SYN_ABSTRACT_DIR)/$(part).counts)" \
+	  $(SYN_STA) 2>&1 | tee $(SYN_REPORTS)/timing.rpt
 	test -s $(SYN_REPORTS)/summary.txt
 	cp $(SYN_REPORTS)/summary.txt $(abspath $(BUILD))/$(SYNTH_TOP)_summary.txt
 	cat $(SYN_REPORTS)/summary.txt

@@ -9,10 +9,10 @@ export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 # SOURCES
 # A unit with its own list under rtl/ is read alone with the shared pieces, and a
-# combiner lane with the combiner's list. Any other module is read from the whole
-# list.
+# part of the combiner with the combiner's list. Any other module is read from the
+# whole list.
 SYNTH_UNIT := $(patsubst ayb_%,%,$(SYNTH_TOP))
-ifeq ($(SYNTH_TOP),ayb_cmb_lane)
+ifneq ($(filter ayb_cmb_%,$(SYNTH_TOP)),)
   SYNTH_UNIT := combiner
 endif
 SYNTH_UNIT_LIST := $(RTL_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).f
@@ -40,8 +40,9 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # HIERARCHY
 # The slang frontend gives every instance its own module, so a module used many
 # times is mapped once per instance. make synth therefore synthesizes the block in
-# parts (flow variant "part"): each unit and one combiner lane, each with the parts
-# below it as black boxes, and then stitches the netlists.
+# parts (flow variant "part"): each unit, one combiner lane and one tap product of
+# a lane, each with the parts below it as black boxes, and then stitches the
+# netlists.
 export SYNTH_HIERARCHICAL = 1
 ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_top)
@@ -50,6 +51,14 @@ ifeq ($(FLOW_VARIANT),part)
   endif
   ifeq ($(SYNTH_TOP),ayb_combiner)
     export SYNTH_BLACKBOXES = ayb_cmb_lane
+  endif
+  ifeq ($(SYNTH_TOP),ayb_cmb_lane)
+    export SYNTH_BLACKBOXES = ayb_cmb_prod
+  endif
+  # A black box has no size to compare with the keep size, so a part that has
+  # black boxes keeps every module.
+  ifneq ($(SYNTH_BLACKBOXES),)
+    export SYNTH_MINIMUM_KEEP_SIZE =
   endif
 endif
 

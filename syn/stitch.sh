@@ -30,6 +30,24 @@ if ! grep -qx -- "$top" <<< "$modules"; then
   exit 1
 fi
 
-cat "$@" > "$output.tmp"
+# The frontend writes every constant of a black box's body, header constants and
+# localparams alike, as parameters of its instances, which the timer cannot read.
+# A part declares no parameters, so those lists are dropped for instances of parts,
+# and a parameter on any other instance stops the stitch.
+# STITCH_ABSTRACTS names parts that enter as timing models instead of netlists.
+parts="$(grep -v '^\\' <<< "$modules" | tr '\n' ' ') ${STITCH_ABSTRACTS:-}"
+awk -v parts="$parts" '
+  BEGIN { n = split(parts, names, " "); for (i = 1; i <= n; i++) part[names[i]] = 1 }
+  /^  [A-Za-z_][A-Za-z0-9_$]* #\($/ {
+    type = $1
+    if (!(type in part)) { print "parameters on an instance of " type > "/dev/stderr"; failed = 1; exit 1 }
+    skip = 1
+    next
+  }
+  skip && /^  \) / { sub(/^  \) /, ""); print "  " type " " $0; skip = 0; next }
+  skip { next }
+  { print }
+  END { if (failed) exit 1 }
+' "$@" > "$output.tmp"
 mv "$output.tmp" "$output"
 echo "$output: $(wc -l <<< "$modules") modules from $# parts"

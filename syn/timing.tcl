@@ -2,6 +2,24 @@
 foreach lib $::env(TIMING_LIBS) {
   read_liberty $lib
 }
+
+# ABSTRACTS
+# A part repeated hundreds of times is timed alone and enters here as its own
+# timing model, because its flat netlist does not fit the timer's memory next to
+# the rest. Its counts and its worst internal slack come from its own run.
+set abstract_cells {}
+if { [info exists ::env(TIMING_ABSTRACTS)] } {
+  foreach { model counts } $::env(TIMING_ABSTRACTS) {
+    read_liberty $model
+    set file [open $counts r]
+    lassign [split [string trim [read $file]]] name part_cells part_flops part_area \
+      part_slack
+    close $file
+    set abstract($name) [list $part_cells $part_flops $part_area $part_slack]
+    lappend abstract_cells $name
+  }
+}
+
 read_verilog $::env(TIMING_NETLIST)
 link_design $::env(TIMING_TOP)
 read_sdc $::env(TIMING_SDC)
@@ -64,6 +82,18 @@ foreach inst [sta::network_leaf_instances] {
     lappend black_boxes "[get_full_name $inst] ([get_property $inst ref_name])"
     continue
   }
+  set cell_name [get_name $lib_cell]
+  if { [lsearch -exact $abstract_cells $cell_name] >= 0 } {
+    lassign $abstract($cell_name) part_cells part_flops part_area part_slack
+    incr cells($group) $part_cells
+    incr flops($group) $part_flops
+    set area($group) [expr { $area($group) + $part_area }]
+    if { $slack($group) == "" || $part_slack < $slack($group) } {
+      set slack($group) $part_slack
+      set worst_pin($group) ""
+    }
+    continue
+  }
   incr cells($group)
   set area($group) [expr { $area($group) + [get_property $lib_cell area] }]
   if { [get_property $lib_cell is_memory] } {
@@ -73,7 +103,9 @@ foreach inst [sta::network_leaf_instances] {
 
 foreach inst [all_registers -cells -edge_triggered] {
   set group [group_of [get_full_name $inst]]
-  if { ![get_property [get_property $inst liberty_cell] is_memory] } {
+  set lib_cell [get_property $inst liberty_cell]
+  if { ![get_property $lib_cell is_memory] \
+    && [lsearch -exact $abstract_cells [get_name $lib_cell]] < 0 } {
     incr flops($group)
   }
 }
@@ -148,6 +180,25 @@ foreach group $groups {
 puts "\n== TOTALS"
 report_wns
 report_tns
+
+# TIMING MODEL
+# Written for a part that enters the block's timing as an abstract, with its
+# counts and its worst register-to-register slack. Port budgets do not enter the
+# model, which holds the delays from and to the ports themselves.
+if { [info exists ::env(TIMING_MODEL)] } {
+  set internal [find_timing_paths -from [all_registers -clock_pins] \
+    -to [all_registers -data_pins] -path_delay max -group_path_count 1]
+  if { [llength $internal] == 0 } {
+    error "no register-to-register path in $top"
+  }
+  set internal_slack [get_property [lindex $internal 0] slack]
+  write_timing_model -library_name $top -cell_name $top $::env(TIMING_MODEL)
+  set counts [open $::env(TIMING_MODEL_COUNTS) w]
+  puts $counts [format "%s %d %d %.1f %.1f" $top $total_cells $total_flops $total_area \
+    $internal_slack]
+  close $counts
+  lappend lines [format "register-to-register slack for the model: %.0f" $internal_slack]
+}
 
 # INPUT TO OUTPUT PATHS
 # Every input but the clock gets an arrival and loses its exceptions, so that the
