@@ -87,6 +87,33 @@ make lint test elab coverage formal mutants-ci
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
   (`SYNTH_TOP=ayb_<unit>` for one unit), outside CI.
 
+## Synthesis
+
+`make synth` runs the Yosys step of the OpenROAD flow (slang frontend, ABC area
+script) on ASAP7 and times the result in OpenSTA at the slow corner before
+placement. Only data pins are timed there, because resets are unbuffered until
+placement. The slang frontend gives every instance its own module, so a run of the
+whole block would map each repeated module once per instance, and a flat run of
+the whole block does not fit this machine. The block is therefore synthesized in
+parts, each in its own flow run with the parts below it as black boxes:
+
+- each unit whole (ingest, pre-steering, weight bank, covariance estimator,
+  solver, register file),
+- the combiner's tap product `ayb_cmb_prod`, mapped once for its 256 instances,
+- the combiner lane `ayb_cmb_lane` around its products, mapped once for its four
+  instances,
+- the combiner and the top themselves, with their lanes or units as black boxes.
+
+`syn/stitch.sh` joins the netlists into one hierarchical netlist of `ayb_top`,
+which OpenSTA times as a whole, so the paths between units are timed too. The tap
+product is the one exception. Its 256 flat copies (about 3.9 million cells) do not
+fit the timer's memory beside the rest of the block, so it is timed alone and
+enters the block as a timing model that OpenSTA writes from its netlist. Its
+register-to-register slack comes from its own run, and its counts are multiplied
+by its instances. `make synth` fails on a missing netlist or report, a parse
+error, a black box, or a path from an input port to an output port without a
+register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
+
 ## Layout
 
 | folder | contents |
