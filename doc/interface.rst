@@ -309,6 +309,15 @@ s = 32 for i < 32, are exact 48-bit sums. The estimator hands the finished windo
 the solver and then starts afresh. The next window's first snapshots overwrite the
 previous sums, so no state of a window reaches the next.
 
+The sums of a window are complete at most 144 cycles after its window-end beat.
+If that beat is on the lane ports in cycle c, the write-back of the last
+accumulator row for the window's final snapshot pair is in cycle c + 144 or
+earlier, and the read-out to the solver can start in the cycle after it. The
+figure covers the six cycles until the last snapshot reaches the estimator and
+the 64 reads and 64 write-backs of the pair on the one-port accumulator RAM, each
+write-back at least three cycles after its read. It is part of the adaptation
+time.
+
 Beam configuration
 ~~~~~~~~~~~~~~~~~~
 

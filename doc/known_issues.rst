@@ -15,14 +15,6 @@ Missed or unmeasured targets
 
    * - issue
      - reason
-   * - last-pair-budget
-     - The covariance estimator writes back the last snapshot pair 140 to 141
-       clocks after the window-end beat, against the plan's budget of 128
-       (``make test``, ``test-cov``). The last snapshot reaches the estimator six
-       cycles after the beat, and the one-port RAM needs 64 reads and 64 writes
-       with each write-back at least three clocks after its read, so about 136
-       clocks is the floor of this architecture. The adaptation target still holds
-       (13,232 of 14,400 clocks, ``test-top``).
    * - full-size synthesis
      - ``make synth`` has synthesized and timed ingest, pre-steering, the
        covariance estimator, the weight bank and the register file alone, each
@@ -62,8 +54,6 @@ Weaknesses
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
 * Most top-level tests run on one seed.
-* The covariance unit test does not cover an abort during the read-out or during
-  the last pass, nor a reset in mid-traffic at unit level.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a

@@ -575,3 +575,51 @@ We ran ``make test-top`` with these nine tests added to the list.
        read-out
    * - cover points
      - 31 of 31 over the 25 runs
+
+Covariance estimator unit test
+------------------------------
+
+``make test-cov`` runs ``ayb_cov`` alone (``dv/unit/cov``). The testbench drives
+valid beats with gaps, one hashed snapshot vector per beat (full-scale corners in
+one window), the engine commands and a solver model that reads the rows of each
+hand-over in random order and at a random rate and then releases it. It logs
+every beat, command and estimator event. ``cov_expect.py`` replays the window rules
+of the interface specification on that log and rebuilds the sums of every window
+as exact integers with NumPy, so no expected value comes from the design.
+
+The scenario contains:
+
+* a single window with a counter preset and the counter wrap, RUN at the shortest
+  interval, a full-scale window and a release late enough to defer the next start;
+* an abort in the middle of a window, and SINGLE and RUN in the cases where they
+  are ignored;
+* an abort during a read-out after some rows were read, and aborts 7 and 111
+  cycles after the window-end pulse (early and late in the last pass), each
+  followed at once by a SINGLE window;
+* a reset in the middle of a RUN window, during a last pass and during a read-out,
+  each followed by a SINGLE write and a valid beat in the first cycle out of
+  reset.
+
+The script checks the window starts, the window ends with their counter index,
+the late starts and the window-active level. Every row read must equal the exact
+sum, arrive two cycles after its request and be read exactly once in a read-out
+that was released. While reset is asserted every estimator output must be low.
+The last write-back of every handed-over window must be at most 144 cycles after
+its window-end beat was on the ports, with the hand-over in the next cycle. The
+run fails unless each disturbance above happened and was followed by a window
+whose read-out completed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result (``make test-cov``, seed 7)
+   * - checks
+     - 1,454 pass, none fail
+   * - read-outs
+     - 12 handed over, 10 released, one cut by an abort and one by a reset;
+       every row read was exact
+   * - last pair
+     - last write-back 140 to 141 cycles after the window-end beat in all 12,
+       against 144

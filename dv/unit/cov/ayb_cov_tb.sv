@@ -1,6 +1,6 @@
 module ayb_cov_tb;
 
-  localparam int MAX_CYCLES = 400_000;
+  localparam int MAX_CYCLES = 600_000;
   localparam int PIPE = 5;  // s1 to s6
   localparam logic [47:0] COUNT_START = 48'hFFFF_FFFF_0000 - 48'd40000;
 
@@ -113,10 +113,23 @@ module ayb_cov_tb;
   int pipe_beat[PIPE];
   bit pipe_full[PIPE];
 
+  bit beat_after_reset = 1'b0;
+
   always @(negedge clk) begin
     bit valid;
     valid = 1'b0;
-    if (stream_on) begin
+
+    // The ingest and pre-steering pipelines are in reset too, so they are
+    // emptied and the counter restarts from 0.
+    if (!rst_n) begin
+      for (int k = 0; k < PIPE; k++) pipe_valid[k] = 1'b0;
+      count = '0;
+      gap_left = 0;
+      beat_after_reset = 1'b1;
+    end else if (beat_after_reset) begin
+      valid = stream_on;
+      beat_after_reset = 1'b0;
+    end else if (stream_on) begin
       if (gap_left > 0) begin
         gap_left--;
       end else if ($urandom_range(0, 999) < 3) begin
@@ -171,7 +184,9 @@ module ayb_cov_tb;
   int sol_order[64];
   int req_row[$];
   int req_cycle[$];
-  int readouts = 0;
+  int req_readout[$];
+  int readouts = 0;  // ready rises seen
+  int releases = 0;
   bit ready_q = 1'b0;
 
   always @(negedge clk) begin
@@ -179,30 +194,32 @@ module ayb_cov_tb;
       sol_cov_rd_en   <= 1'b0;
       sol_cov_rd_row  <= '0;
       sol_cov_release <= 1'b0;
+      sol_state = SOL_IDLE;
+      ready_q   = 1'b0;
+      req_row.delete();
+      req_cycle.delete();
+      req_readout.delete();
     end else begin
       sol_cov_rd_en   <= 1'b0;
       sol_cov_release <= 1'b0;
-
-      if (cov_win_ready && !ready_q) begin
-        $fwrite(log_fd, "READY %0d\n", cyc);
-      end
-      ready_q = cov_win_ready;
 
       if (cov_rd_valid) begin
         if (req_row.size() == 0) begin
           $fwrite(log_fd, "ERROR %0d read data without a request\n", cyc);
         end else begin
-          $fwrite(log_fd, "RD %0d %0d %0d %0d %h\n", cyc, readouts, req_row[0], cyc - req_cycle[0],
-                  cov_rd_data);
+          $fwrite(log_fd, "RD %0d %0d %0d %0d %h\n", cyc, req_readout[0], req_row[0],
+                  cyc - req_cycle[0], cov_rd_data);
           void'(req_row.pop_front());
           void'(req_cycle.pop_front());
+          void'(req_readout.pop_front());
           sol_got++;
         end
       end
 
+      // An abort drops the hand-over, and the solver then gives up the read-out.
       case (sol_state)
         SOL_IDLE: begin
-          if (cov_win_ready) begin
+          if (cov_win_ready && !ready_q) begin
             for (int k = 0; k < 64; k++) sol_order[k] = k;
             sol_order.shuffle();
             sol_next  = 0;
@@ -219,6 +236,7 @@ module ayb_cov_tb;
               sol_cov_rd_row <= sol_order[sol_next][5:0];
               req_row.push_back(sol_order[sol_next]);
               req_cycle.push_back(cyc);
+              req_readout.push_back(readouts - 1);
               sol_next++;
             end
           end else if (sol_got == 64) begin
@@ -227,35 +245,48 @@ module ayb_cov_tb;
           end
         end
         default: begin
-          if (sol_wait > 0) begin
+          if (!cov_win_ready) begin
+            sol_state = SOL_IDLE;
+          end else if (sol_wait > 0) begin
             sol_wait--;
           end else begin
             sol_cov_release <= 1'b1;
-            $fwrite(log_fd, "RELEASE %0d %0d\n", cyc, readouts);
-            readouts++;
+            $fwrite(log_fd, "RELEASE %0d %0d\n", cyc, readouts - 1);
+            releases++;
             sol_state = SOL_IDLE;
           end
         end
       endcase
+
+      if (cov_win_ready && !ready_q) readouts++;
+      ready_q = cov_win_ready;
     end
   end
 
   // DUT EVENTS
   bit window_active_q = 1'b0;
+  bit ready_seen_q = 1'b0;
+  int last_write_back = -1;
 
   always @(negedge clk) begin
     if (rst_n) begin
       if (cov_win_start) $fwrite(log_fd, "START %0d\n", cyc);
       if (cov_win_end_s2) $fwrite(log_fd, "END %0d %0d\n", cyc, cov_win_end_index);
       if (cov_win_late_evt) $fwrite(log_fd, "LATE %0d\n", cyc);
+      if (cov_win_ready && !ready_seen_q) $fwrite(log_fd, "READY %0d %0d\n", cyc, last_write_back);
       if (cov_window_active != window_active_q) begin
         $fwrite(log_fd, "ACTIVE %0d %0d\n", cyc, cov_window_active);
       end
       if (cov_readout_active != cov_win_ready) begin
         $fwrite(log_fd, "ERROR %0d read-out status differs from ready\n", cyc);
       end
-      window_active_q = cov_window_active;
+      if (u_dut.cov_ram_ce && u_dut.cov_ram_we) last_write_back = cyc;  // accumulator RAM write
+    end else if ({cov_rd_valid, cov_win_start, cov_win_end_s2, cov_win_ready, cov_window_active,
+                  cov_readout_active, cov_win_late_evt} != '0) begin
+      $fwrite(log_fd, "ERROR %0d output active in reset\n", cyc);
     end
+    window_active_q = rst_n && cov_window_active;
+    ready_seen_q = rst_n && cov_win_ready;
   end
 
   // REGISTER DRIVERS
@@ -293,6 +324,32 @@ module ayb_cov_tb;
     $fwrite(log_fd, "INTERVAL %0d %0d\n", cyc, value);
   endtask
 
+  // Reset is asserted and released just after a rising edge, so the log names
+  // the first cycle in reset and the first cycle out of it. The register file
+  // would reset RUN and the interval at the same time. A SINGLE write and a
+  // valid beat land in the first cycle out of reset.
+  task automatic pulse_reset(input int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    $fwrite(log_fd, "RESET %0d\n", cyc + 1);
+    reg_run <= 1'b0;
+    reg_single <= 1'b0;
+    reg_abort <= 1'b0;
+    reg_win_interval <= 10'd563;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    $fwrite(log_fd, "UNRESET %0d\n", cyc + 1);
+    @(negedge clk);
+    reg_single <= 1'b1;
+    $fwrite(log_fd, "SINGLE %0d\n", cyc);
+    @(negedge clk);
+    reg_single <= 1'b0;
+  endtask
+
+  task automatic wait_ready();
+    do @(negedge clk); while (!cov_win_ready);
+  endtask
+
   task automatic wait_cycles(input int n);
     repeat (n) @(negedge clk);
   endtask
@@ -306,7 +363,7 @@ module ayb_cov_tb;
   endtask
 
   task automatic wait_releases(input int n);
-    while (readouts < n) @(negedge clk);
+    while (releases < n) @(negedge clk);
   endtask
 
   // SCENARIO
@@ -380,6 +437,54 @@ module ayb_cov_tb;
     wait_releases(6);
     wait_cycles(50);
     set_run(1'b0);
+    wait_cycles(100);
+
+    // Abort during the read-out, with rows already read, then a clean window.
+    pulse_single();
+    wait_ready();
+    wait_cycles(40);
+    pulse_abort();
+    wait_cycles(2);
+    pulse_single();
+    wait_releases(7);
+    wait_cycles(30);
+
+    // Abort early and late in the last pass. The next window starts at once,
+    // so its first pair follows the aborted pass closely.
+    pulse_single();
+    wait_end();
+    wait_cycles(6);
+    pulse_abort();
+    wait_cycles(2);
+    pulse_single();
+    wait_end();
+    wait_cycles(110);
+    pulse_abort();
+    wait_cycles(2);
+    pulse_single();
+    wait_releases(8);
+    wait_cycles(30);
+
+    // Reset in the middle of a run window, then a single window requested in
+    // the first cycle out of reset.
+    set_interval(270);
+    set_run(1'b1);
+    wait_start();
+    wait_cycles(9000);
+    pulse_reset(3);
+    wait_releases(9);
+    wait_cycles(30);
+
+    // Reset during the last pass, then during a read-out.
+    pulse_single();
+    wait_end();
+    wait_cycles(60);
+    pulse_reset(1);
+    wait_end();
+    wait_ready();
+    wait_cycles(30);
+    pulse_reset(2);
+    wait_releases(10);
     wait_cycles(100);
 
     $fwrite(log_fd, "DONE %0d\n", cyc);
