@@ -24,9 +24,20 @@ Running
 ``make formal`` runs every ``formal/*.sby`` in turn, each in
 ``$(BUILD)/formal/<name>``, and prints one line per file with its result and run
 time. A failed proof, an undecided induction, a tool error or a run past
-``FORMAL_TIMEOUT`` (600 s) fails the target. A proof starts from reset. The
-register-file group leaves the raw reset free after that, and the other groups
-hold it high, so reset in mid-operation of those units is left to simulation.
+``FORMAL_TIMEOUT`` (600 s) fails the target.
+
+Every proof starts with reset asserted, and reset is a free input after the
+first cycle, so it can be asserted in any cycle, also in the middle of a swap, a
+commit, a window or a read-out. Yosys models the asynchronous reset of the RTL
+flops so that they take their reset values in the cycle in which ``rst_n`` is
+low. No property is checked in that cycle. The harness keeps its own model of the
+unit in flops that are reset with the unit, so the properties hold from the first
+cycle out of reset, and a property written with ``$past`` is checked only when the
+earlier cycle was out of reset too. With reset free, the weight-bank and
+configuration-store groups still close at the induction depths given below, and
+the covariance group under PDR, so no group needs reset to be held high. The
+mirror checker disables each property while reset is asserted and resets its own
+model with the unit in the same way.
 
 Properties
 ----------
@@ -56,7 +67,7 @@ with their group and are proved like the others.
        complete if that sample has passed (late). The live bit flips only with
        a swap, and both tags follow it. The sample counter stays even.
      - k-induction, depth 10
-     - pass, 11 s
+     - pass, 9 s
    * - ``ayb_cfg_store``
      - While a commit waits, every write to that beam's pending configuration or
        commit register is refused and the pending copy does not change. Every
@@ -66,12 +77,12 @@ with their group and are proved like the others.
        free quiescent word standing for all 64). The engine never reads a beam
        while that beam's commit copy starts or runs.
      - k-induction, depth 3
-     - pass, 45 s
+     - pass, 36 s
    * - ``ayb_cfg_clear``
      - The engine never reads the committed constraint RAM during the clear in
        the 256 cycles after reset.
      - k-induction, depth 6
-     - **fail**, 1 s
+     - pass, 1 s
    * - ``ayb_regs``
      - PREADY is low while the block is in reset and until the raw reset has been
        high at two rising edges, and a register access completes in the first
@@ -87,24 +98,25 @@ with their group and are proved like the others.
      - While a finished window is handed over (``cov_win_ready`` high) the
        accumulator RAM sees no write-back and no pass read, and no window
        starts. Every row request while handed over reads that row in the next
-       cycle and gives exactly one ``cov_rd_valid`` two cycles after the request.
-       No other ``cov_rd_valid`` is given.
+       cycle and gives exactly one ``cov_rd_valid`` two cycles after the request,
+       unless reset is asserted in between. No other ``cov_rd_valid`` is given.
      - PDR
-     - pass, 5 s
+     - pass, 3 s
 
-The whole target ran in 64 s on a shared machine. Run times vary with load.
+The whole target ran in 50 s on a shared machine. Run times vary with load.
 
-With the mirror checker bound, ``make test-top`` ran all 25 top-level tests and
-no mirror assertion fired. One test (``abort_engine``) failed on its own check
-that a commit waiting at an abort with RUN kept takes effect, which none of the
-properties above covers.
+With the mirror checker bound, ``make test-top`` ran ``random_config``,
+``reset_traffic``, ``reset_alone``, ``reset_solve`` and ``adapt_reset`` (seed 1
+each) after the mirror of the covariance group was changed to reset its answer
+line. All five passed and no mirror assertion fired. The other top-level tests
+were not run with this version of the mirror.
 
 Assumptions
 -----------
 
-* Weight bank: the window-end pulse follows a valid beat in s1, and
-  SWAP_OFFSET stays within the specification's limit. The solver, the host port
-  and every other input are free.
+* Weight bank: the window-end pulse follows a valid beat in s1, so it is low in
+  the first cycle out of reset, and SWAP_OFFSET stays within the specification's
+  limit. The solver, the host port and every other input are free.
 * Configuration store: the engine reads the committed set only after a
   configuration point it asked for has been granted (``cfg_apply_done``) and
   before its next request, never while it signals idle, and an idle engine
@@ -113,7 +125,9 @@ Assumptions
   until PREADY, PENABLE low after completion). The units' answers are free, so
   any number of wait states is covered.
 * Covariance estimator: ``pst_valid_s6`` is ``ing_beat_valid_s1`` five cycles
-  later. Commands, release and row requests are free.
+  later, and low in the first five cycles out of reset because the pipeline in
+  front of the estimator is reset too. Commands, release and row requests are
+  free.
 
 Helper assertions
 -----------------
@@ -130,16 +144,17 @@ Helper assertions
 Findings
 --------
 
-The engine can read the committed constraint RAM while the RAMs are being
-cleared after reset. A host that sets ENGINE_CTRL.RUN within about 250 cycles of
-reset release gets a window start, the configuration point is granted at once
-because no commit is pending, and the constraint prefetch reads column 0 while
-the clear owns the RAM port. The read is dropped by the RAM, so the prefetch gets
-the stale RAM output instead of the zeros of the reset configuration. The
-counterexample is three cycles long: ``cfg_apply_req`` in the first cycle out of
-reset, ``cfg_apply_done`` in the next, and ``cfg_rd_en`` with ``cfg_rd_sel`` low
-while ``init_active`` is high. Holding ``cfg_apply_done`` low while the clear runs
-removes it, and the group then passes.
+The ``ayb_cfg_clear`` group found that the engine could read the committed
+constraint RAM while the RAMs were being cleared after reset. A host that set
+ENGINE_CTRL.RUN within about 250 cycles of reset release got a window start, the
+configuration point was granted at once because no commit was pending, and the
+constraint prefetch read column 0 while the clear owned the RAM port. The read
+was dropped by the RAM, so the prefetch got the stale RAM output instead of the
+zeros of the reset configuration. The counterexample was three cycles long:
+``cfg_apply_req`` in the first cycle out of reset, ``cfg_apply_done`` in the next,
+and ``cfg_rd_en`` with ``cfg_rd_sel`` low while ``init_active`` was high. The
+store now holds ``cfg_apply_done`` low while the clear runs, and the group
+passes, also with reset asserted again in the middle of a clear.
 
 Not covered
 -----------
@@ -149,5 +164,4 @@ Not covered
 * The bound of 260 cycles for a commit on an idle engine and the bound on
   solver progress are not proved. Note that a commit accepted during the clear
   after reset waits for the clear, so it can take up to about 520 cycles.
-* Reset in mid-operation and the timing of status bits are checked in simulation
-  only.
+* The timing of status bits is checked in simulation only.

@@ -60,5 +60,4 @@ Weaknesses
   continuous assignment without ``?:`` and collects no toggle or expression
   coverage.
 * The formal proofs of the weight bank, the configuration store and the
-  covariance hand-over assume reset only at the start, and prove control
-  properties, not data contents.
+  covariance hand-over prove control properties, not data contents.

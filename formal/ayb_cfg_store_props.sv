@@ -51,17 +51,21 @@ module ayb_cfg_store_props (
   wire [AYB_CPLX_W-1:0] f_cmt_qw0 = cmt_qw[AYB_CPLX_W*f_word+:AYB_CPLX_W];
   wire [AYB_CPLX_W-1:0] f_cmt_qw1 = cmt_qw[QW_W+AYB_CPLX_W*f_word+:AYB_CPLX_W];
 
-  // RESET AT THE START ONLY
+  // RESET
+  // Reset is asserted in the first cycle and free after that. A check over two
+  // cycles also needs the earlier cycle out of reset (f_past).
   reg f_init = 1'b1;
   reg f_past = 1'b0;
 
   always @(posedge clk) begin
     f_init <= 1'b0;
-    f_past <= !f_init;
+    f_past <= rst_n;
   end
 
   always @(*) begin
-    assume (rst_n == !f_init);
+    if (f_init) begin
+      assume (!rst_n);
+    end
   end
 
   // ENGINE CONTRACT
@@ -71,8 +75,11 @@ module ayb_cfg_store_props (
   reg f_asked;
   reg f_granted;
 
-  always @(posedge clk) begin
-    if (!rst_n || eng_idle) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_asked   <= 1'b0;
+      f_granted <= 1'b0;
+    end else if (eng_idle) begin
       f_asked   <= 1'b0;
       f_granted <= 1'b0;
     end else if (cfg_apply_req) begin
@@ -117,7 +124,7 @@ module ayb_cfg_store_props (
   // COMMIT MODEL
   reg [1:0] f_outstanding;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_outstanding <= 2'b00;
     end else begin
@@ -133,11 +140,11 @@ module ayb_cfg_store_props (
   end
 
   always @(posedge clk) begin
-    if (f_past && $past(cfg_commit_busy[0])) begin
+    if (rst_n && f_past && $past(cfg_commit_busy[0])) begin
       assert (pend_flops[FLOPS_W-1:0] == $past(pend_flops[FLOPS_W-1:0]));
       assert (f_pend_qw0 == $past(f_pend_qw0));
     end
-    if (f_past && $past(cfg_commit_busy[1])) begin
+    if (rst_n && f_past && $past(cfg_commit_busy[1])) begin
       assert (pend_flops[2*FLOPS_W-1:FLOPS_W] == $past(pend_flops[2*FLOPS_W-1:FLOPS_W]));
       assert (f_pend_qw1 == $past(f_pend_qw1));
     end
@@ -156,7 +163,7 @@ module ayb_cfg_store_props (
       assert (cfg_commit_busy == (f_outstanding & ~cfg_commit_evt));
       assert ((cfg_commit_evt & ~f_outstanding) == 2'b00);
     end
-    if (f_past) begin
+    if (rst_n && f_past) begin
       assert (cfg_commit_evt[0] || {f_cmt0, f_cmt_qw0} == $past({f_cmt0, f_cmt_qw0}));
       assert (cfg_commit_evt[1] || {f_cmt1, f_cmt_qw1} == $past({f_cmt1, f_cmt_qw1}));
     end

@@ -26,24 +26,28 @@ module ayb_cov_props (
     input wire        win_hold
 );
 
-  // RESET AT THE START ONLY
+  // RESET
+  // Reset is asserted in the first cycle and free after that. A check over two
+  // cycles also needs the earlier cycle out of reset (f_past).
   reg f_init = 1'b1;
   reg f_past = 1'b0;
 
   always @(posedge clk) begin
     f_init <= 1'b0;
-    f_past <= !f_init;
+    f_past <= rst_n;
   end
 
   always @(*) begin
-    assume (rst_n == !f_init);
+    if (f_init) begin
+      assume (!rst_n);
+    end
   end
 
   // ENVIRONMENT
   // Pre-steering delivers the beat that was in s1 five cycles earlier.
   reg [4:0] f_valid_line;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_valid_line <= 5'd0;
     end else begin
@@ -64,20 +68,31 @@ module ayb_cov_props (
   end
 
   always @(posedge clk) begin
-    if (f_past && cov_win_start) begin
+    if (rst_n && f_past && cov_win_start) begin
       assert (!$past(cov_win_ready));
     end
   end
 
   // ONE ANSWER PER ROW REQUEST
   // A request while the sums are handed over reads its row in the next cycle
-  // and is answered in the one after. Nothing else is answered.
+  // and is answered in the one after. Nothing else is answered, and a reset
+  // drops the requests in flight.
+  reg [1:0] f_answer_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_answer_line <= 2'b00;
+    end else begin
+      f_answer_line <= {f_answer_line[0], sol_cov_rd_en && cov_win_ready};
+    end
+  end
+
   always @(posedge clk) begin
-    if (f_past) begin
-      assert (cov_rd_valid == $past(sol_cov_rd_en && cov_win_ready, 2));
-      if ($past(sol_cov_rd_en && cov_win_ready)) begin
-        assert (cov_ram_ce && !cov_ram_we && cov_ram_addr == $past(sol_cov_rd_row));
-      end
+    if (rst_n) begin
+      assert (cov_rd_valid == f_answer_line[1]);
+    end
+    if (rst_n && f_past && $past(sol_cov_rd_en && cov_win_ready)) begin
+      assert (cov_ram_ce && !cov_ram_we && cov_ram_addr == $past(sol_cov_rd_row));
     end
   end
 

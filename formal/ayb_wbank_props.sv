@@ -42,24 +42,37 @@ module ayb_wbank_props (
   localparam [DIST_W-1:0] DIST_MAX = {DIST_W{1'b1}};
   localparam [DIST_W-1:0] BEAT_SAMPLES = 2;
 
-  // RESET AT THE START ONLY
+  // RESET
+  // Reset is asserted in the first cycle and free after that. The model below
+  // is reset with the unit, so every check holds from the first cycle out of
+  // reset.
   reg f_init = 1'b1;
-  reg f_past = 1'b0;
 
   always @(posedge clk) begin
     f_init <= 1'b0;
-    f_past <= !f_init;
   end
 
   always @(*) begin
-    assume (rst_n == !f_init);
+    if (f_init) begin
+      assume (!rst_n);
+    end
   end
 
   // ENVIRONMENT
   // The window-end pulse follows the valid beat that carried the last snapshot.
-  always @(posedge clk) begin
-    if (f_past) begin
-      assume (!cov_win_end_s2 || $past(ing_beat_valid_s1));
+  reg f_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_beat_q <= 1'b0;
+    end else begin
+      f_beat_q <= ing_beat_valid_s1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume (!cov_win_end_s2 || f_beat_q);
     end
   end
 
@@ -101,7 +114,7 @@ module ayb_wbank_props (
   reg [3:0] f_tag_s7;
   reg [3:0] f_tag_s8;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_tag_s6 <= 4'd0;
       f_tag_s7 <= 4'd0;
@@ -178,7 +191,7 @@ module ayb_wbank_props (
 
   reg [DIST_W-1:0] f_step;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_armed     <= 2'b00;
       f_arm_index <= {(2 * AYB_CNT_W) {1'b0}};
@@ -225,9 +238,29 @@ module ayb_wbank_props (
     end
   end
 
+  // PREVIOUS CYCLE
+  reg [1:0] f_swap_q;
+  reg [1:0] f_swap_lane1_q;
+  reg [1:0] f_late_q;
+  reg [1:0] f_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_swap_q       <= 2'b00;
+      f_swap_lane1_q <= 2'b00;
+      f_late_q       <= 2'b00;
+      f_live_q       <= 2'b00;
+    end else begin
+      f_swap_q       <= f_swap;
+      f_swap_lane1_q <= f_swap_lane1;
+      f_late_q       <= f_late;
+      f_live_q       <= wb_live;
+    end
+  end
+
   // REFERENCED BANKS
   always @(posedge clk) begin
-    if (f_past) begin
+    if (rst_n) begin
       assert ((bank_we & f_referenced) == 4'b0000);
       assert ((bank_we & {wb_live[1], !wb_live[1], wb_live[0], !wb_live[0]}) == 4'b0000);
     end
@@ -239,7 +272,7 @@ module ayb_wbank_props (
   wire [1:0] f_writer = (f_host_we & f_host_owns) | (f_eng_we & f_engine_owns);
 
   always @(posedge clk) begin
-    if (f_past) begin
+    if (rst_n) begin
       assert ((bank_we & ~{f_writer[1], f_writer[1], f_writer[0], f_writer[0]}) == 4'b0000);
     end
     if (rst_n) begin
@@ -249,14 +282,12 @@ module ayb_wbank_props (
 
   // SWAP DECISIONS
   always @(posedge clk) begin
-    if (f_past) begin
-      assert (wb_swap_evt == $past(f_swap));
-      assert (wb_late_evt == $past(f_late));
-      assert ((wb_live ^ $past(wb_live)) == $past(f_swap));
-      assert ({wb_tag_s2[3], wb_tag_s2[1]} == wb_live);
-      assert ({wb_tag_s2[2], wb_tag_s2[0]} == (wb_live ^ $past(f_swap_lane1)));
-    end
     if (rst_n) begin
+      assert (wb_swap_evt == f_swap_q);
+      assert (wb_late_evt == f_late_q);
+      assert ((wb_live ^ f_live_q) == f_swap_q);
+      assert ({wb_tag_s2[3], wb_tag_s2[1]} == wb_live);
+      assert ({wb_tag_s2[2], wb_tag_s2[0]} == (wb_live ^ f_swap_lane1_q));
       assert (wb_armed == f_armed);
       assert (wb_auto_pending == f_pending);
       assert (sched_result == f_result);

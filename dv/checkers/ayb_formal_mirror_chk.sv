@@ -598,10 +598,17 @@ module ayb_cov_mirror_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cov_win_start |-> !$past(cov_win_ready));
 
   // ONE ANSWER PER ROW REQUEST
+  // A reset drops the requests in flight, so they are counted in a line that
+  // is reset with the unit rather than with $past.
+  logic [1:0] mir_answer_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mir_answer_line <= '0;
+    else mir_answer_line <= {mir_answer_line[0], sol_cov_rd_en && cov_win_ready};
+  end
+
   a_one_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) cov_rd_valid == $past(
-      sol_cov_rd_en && cov_win_ready, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cov_rd_valid == mir_answer_line[1]);
 
   a_row_read :
   assert property (@(posedge clk) disable iff (!rst_n)
