@@ -154,8 +154,8 @@ Adaptation budget
 
 The solve schedule does not depend on the data. The phases below were measured
 in the solver's unit testbench (``make test``, ``test-solver``) and the total at
-the top level (``test-top``). The estimator's last pair is the measured 140 to 141
-clocks, against the plan's 128.
+the top level (``test-top``). The estimator's last pair is measured in its own
+unit testbench (``test-cov``) against the specification's 144 clocks.
 
 .. list-table::
    :header-rows: 1
@@ -166,7 +166,7 @@ clocks, against the plan's 128.
      - plan budget
    * - last snapshot pair in the estimator
      - 141
-     - 128
+     - 144
    * - read-out, conversion and loading
      - 265
      - 300

@@ -115,3 +115,36 @@ Second review
      - After a commit takes effect the pending copy equals the committed one (the
        commit copies, it does not exchange).
      - ``adapt_partial_update``
+
+Corrections after the first design
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - The final snapshot pair needs 64 reads and 64 write-backs on the one-port
+       accumulator RAM, each write at least three clocks after its read, and the
+       snapshot arrives six clocks after the window-end beat. The 128 clocks
+       budgeted for it cannot be met (140 to 141 measured).
+     - low
+     - Budget raised to 144 clocks, 12,744 in all against 14,400. The figure is
+       part of the specification and checked as a plain pass or fail.
+     - ``test-cov``
+   * - C2
+     - PSEL, PADDR and PENABLE ran through the register decode and the weight
+       bank's 256-word read mux to PRDATA, PREADY and PSLVERR in one cycle,
+       leaving about 940 ps between a third-of-period input delay and a
+       third-of-period output delay.
+     - medium
+     - PREADY, PRDATA and PSLVERR come from flops, and the read data of the weight
+       bank and the configuration store is registered on its way. Every access
+       takes at least one wait state.
+     - input-to-output check in ``make synth``, wait-state checks of the model in
+       ``test-top``
