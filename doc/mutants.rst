@@ -157,6 +157,12 @@ It survived ``regs_basic``. The register test ``regs_strobe`` writes every strob
 pattern to SHADOW_SCALE and kills it, so the row now names that test. A top-level
 row takes 6 to 8 minutes here, nearly all of it in the Verilator build.
 
+Since these runs the register file's APB response has moved into flops, and the
+line of M22 (the combinational PRDATA assignment) is gone. The runner reports M22
+as ``line-gone``, which fails ``make mutants-ci`` until the row leaves the table.
+The rows M04 and M05 moved with the configuration store's registered read data,
+and their line numbers follow.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 9 10 18 28 28
