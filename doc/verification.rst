@@ -190,19 +190,23 @@ Checkers
      - rule
    * - ``a_latency``
      - each ``tvalid`` equals the valid-beat pattern 18 cycles earlier, masked by
-       the beam enable that the APB port wrote, and is low for beats that a reset
-       cut off
+       the beam enable that the APB port wrote (from the cycle in which the write
+       was taken), and is low for beats that a reset cut off
    * - ``a_zero_idle``
      - ``tdata`` and ``tuser`` are zero while ``tvalid`` is low
    * - ``a_bank_change``
      - for a beam that has not been made adaptive, the ``tuser`` bank bit changes
-       at most once per beat and only after an accepted arm that is at least 18
-       cycles old
+       at most once per beat and only after an accepted arm that was taken at
+       least 18 cycles earlier
    * - ``a_reset_quiet``
      - PREADY, ``irq`` and both ``tvalid`` are low while the block is in reset,
        including the cycle between the two release edges
+   * - ``a_no_ready_first_cycle``
+     - PREADY is low in the first access cycle
+   * - ``a_response_quiet``
+     - PSLVERR and PRDATA are zero in every cycle without PREADY
    * - ``a_wait_bound``
-     - no access waits more than 410 cycles
+     - no access has more than 515 wait states
    * - ``a_setup_access``, ``a_enable_select``, ``a_stable_wait``,
        ``a_enable_drop``, ``a_read_strobe``
      - the APB4 host rules (checks the host model)
