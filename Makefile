@@ -52,13 +52,16 @@ SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile
 # PARTS
 # The combiner is about a third of the block and repeats one tap product 256
 # times, so the product and the lane around it are each mapped once and
-# instantiated 256 and 4 times. The other units are mapped whole.
+# instantiated 256 and 4 times. The solver's column buffers are one large mux
+# that ABC maps in its own run. The other units are mapped whole.
 SYNTH_UNITS := ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov ayb_solver \
   ayb_regs
 ifeq ($(SYNTH_TOP),ayb_top)
-  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane $(SYNTH_UNITS) ayb_top
+  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane ayb_solver_colbuf $(SYNTH_UNITS) ayb_top
 else ifeq ($(SYNTH_TOP),ayb_combiner)
   SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane ayb_combiner
+else ifeq ($(SYNTH_TOP),ayb_solver)
+  SYNTH_PARTS := ayb_solver_colbuf ayb_solver
 else ifeq ($(SYNTH_TOP),ayb_cmb_lane)
   SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane
 else

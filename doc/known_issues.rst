@@ -24,8 +24,12 @@ Missed or unmeasured targets
        million cells) has not been synthesized or timed on this machine.
    * - layout
      - ``make pnr`` does not exist yet. No layout, no hold analysis and no fast
-       corner have been run, and the gate-level check from unknown state in Icarus
-       has not been run.
+       corner have been run.
+   * - gate-level streaming test
+     - No unit's netlist has run inside the top-level testbench. That testbench
+       runs in Verilator, which does not take the user-defined primitives of the
+       ASAP7 cell models. ``make gate-reset`` runs in Icarus with its own short
+       testbench and checks only that the control outputs are known after reset.
 
 Weaknesses
 ----------

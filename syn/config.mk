@@ -9,11 +9,14 @@ export RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 
 # SOURCES
 # A unit with its own list under rtl/ is read alone with the shared pieces, and a
-# part of the combiner with the combiner's list. Any other module is read from the
+# part of the combiner or the solver with its unit's list. Any other module is read from the
 # whole list.
 SYNTH_UNIT := $(patsubst ayb_%,%,$(SYNTH_TOP))
 ifneq ($(filter ayb_cmb_%,$(SYNTH_TOP)),)
   SYNTH_UNIT := combiner
+endif
+ifneq ($(filter ayb_solver_%,$(SYNTH_TOP)),)
+  SYNTH_UNIT := solver
 endif
 SYNTH_UNIT_LIST := $(RTL_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).f
 ifeq ($(SYNTH_TOP),ayb_top)
@@ -40,9 +43,9 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # HIERARCHY
 # The slang frontend gives every instance its own module, so a module used many
 # times is mapped once per instance. make synth therefore synthesizes the block in
-# parts (flow variant "part"): each unit, one combiner lane and one tap product of
-# a lane, each with the parts below it as black boxes, and then stitches the
-# netlists.
+# parts (flow variant "part"): each unit, one combiner lane, one tap product of a
+# lane and the solver's column buffers, each with the parts below it as black
+# boxes, and then stitches the netlists.
 export SYNTH_HIERARCHICAL = 1
 ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_top)
@@ -54,6 +57,14 @@ ifeq ($(FLOW_VARIANT),part)
   endif
   ifeq ($(SYNTH_TOP),ayb_cmb_lane)
     export SYNTH_BLACKBOXES = ayb_cmb_prod
+  endif
+  ifeq ($(SYNTH_TOP),ayb_solver)
+    export SYNTH_BLACKBOXES = ayb_solver_colbuf
+  endif
+  # The area script's dch on the column buffers' muxes took ABC past 8 GB, so
+  # this one part is mapped by the speed script, whose GIA passes need less.
+  ifeq ($(SYNTH_TOP),ayb_solver_colbuf)
+    export ABC_AREA = 0
   endif
   # A black box has no size to compare with the keep size, so a part that has
   # black boxes keeps every module.
