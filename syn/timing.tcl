@@ -78,7 +78,7 @@ set black_boxes {}
 foreach inst [sta::network_leaf_instances] {
   set group [group_of [get_full_name $inst]]
   set lib_cell [get_property $inst liberty_cell]
-  if { $lib_cell == "" } {
+  if { $lib_cell == "" || $lib_cell == "NULL" } {
     lappend black_boxes "[get_full_name $inst] ([get_property $inst ref_name])"
     continue
   }
@@ -104,7 +104,7 @@ foreach inst [sta::network_leaf_instances] {
 foreach inst [all_registers -cells -edge_triggered] {
   set group [group_of [get_full_name $inst]]
   set lib_cell [get_property $inst liberty_cell]
-  if { ![get_property $lib_cell is_memory] \
+  if { $lib_cell != "" && $lib_cell != "NULL" && ![get_property $lib_cell is_memory] \
     && [lsearch -exact $abstract_cells [get_name $lib_cell]] < 0 } {
     incr flops($group)
   }
