@@ -16,12 +16,16 @@ Missed or unmeasured targets
    * - issue
      - reason
    * - full-size synthesis
-     - ``make synth`` has synthesized and timed ingest, pre-steering, the
-       covariance estimator, the weight bank and the register file alone, each
-       with positive slack at 360 MHz at the slow corner before placement (worst
-       +542 ps in the weight bank). The combiner (about 1.6 million cells) and the
-       solver have not been synthesized, and the whole design (estimated at 4.5
-       million cells) has not been synthesized or timed on this machine.
+     - ``make synth`` synthesizes the whole block in parts and times the stitched
+       netlist (7.4 million cells, 290,279 flops, 33 macros). The tap product of
+       the combiner enters that run as a timing model, because its 256 flat copies
+       do not fit the timer's memory beside the rest. Paths from the reset
+       synchronizer are not timed before placement, because its net is unbuffered
+       until layout. Every unit has positive setup slack at the slow corner before
+       placement (worst +262 ps, weight bank from ``penable``), and no input port
+       reaches an output port without a register. This stays open until the
+       layout confirms the figures, because they carry no wires, no clock tree and
+       no reset tree.
    * - layout
      - ``make pnr`` does not exist yet. No layout, no hold analysis and no fast
        corner have been run.
@@ -39,8 +43,12 @@ Weaknesses
   because coverage and every top-level mutant row need their own Verilator build
   of the whole design (5 to 8 minutes each). Verilator inlines every test task into one coroutine, so the
   testbench's C++ is compiled at -O0.
-* The combiner alone is about 1.6 million cells before placement, so a layout of
-  the whole block will have to run at reduced sizes or unit by unit.
+* The combiner alone is about 4.2 million cells before placement (3.9 million of
+  them in its 256 tap products), so a layout of the whole block will have to run
+  at reduced sizes or unit by unit.
+* The solver's column buffers are one module of about 755,000 cells, whose muxes
+  took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
+  script.
 * Only beam 0 is made adaptive in the register and reset tests. Both beams adapt
   in the adaptive tests.
 

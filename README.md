@@ -58,7 +58,10 @@ simulation models. Nothing has been measured on a layout.
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
-| timing at 360 MHz, slow corner, before placement | no negative slack | ingest +901 ps, pre-steering +1,446 ps, covariance +1,221 ps, weight bank +542 ps, register file +648 ps; combiner, solver and the whole block not yet run | `make synth SYNTH_TOP=ayb_<unit>` |
+| timing at 360 MHz, slow corner, before placement | no negative slack | +262 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
+| block size before placement | none | 7.4 million cells, 290,279 flops, 33 macros | `make synth` |
+| paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
+| control outputs after reset from unknown state, gate level | known in every cycle | @gate | `make gate-reset` |
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
@@ -86,6 +89,11 @@ make lint test elab coverage formal mutants-ci
   and run against its test.
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
   (`SYNTH_TOP=ayb_<unit>` for one unit), outside CI.
+- `make gate-reset`: after `make synth`, each unit's netlist in turn inside the RTL
+  of the rest, started from unknown state in Icarus Verilog, with every control
+  output (both TVALIDs and TUSERs, PREADY, PSLVERR, IRQ) checked in every cycle
+  from the release of reset, an APB access in the first cycle and streaming beats
+  on both beams, outside CI. The combiner's tap products stay RTL.
 
 ## Synthesis
 
@@ -113,6 +121,25 @@ register-to-register slack comes from its own run, and its counts are multiplied
 by its instances. `make synth` fails on a missing netlist or report, a parse
 error, a black box, or a path from an input port to an output port without a
 register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
+
+Paths that start at the reset synchronizer are not timed before placement. Its
+output drives some 63,000 reset pins on one unbuffered net, and the register file
+also uses it as data, so those paths wait for the buffered reset tree of a layout.
+
+Figures of the whole block from `make synth` (slow corner, 2,778 ps, before
+placement; slack of data pins):
+
+| unit | cells | flops | macros | area (um2) | worst setup slack (ps) |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| ingest | 737,373 | 42,454 | 0 | 85,643 | +1,680 |
+| pre-steering | 283,511 | 19,463 | 0 | 35,154 | +2,233 |
+| combiner | 4,209,661 | 84,526 | 0 | 466,512 | +1,737 |
+| weight bank | 62,589 | 8,820 | 0 | 8,552 | +262 |
+| covariance estimator | 563,118 | 22,438 | 13 | 84,058 | +1,221 |
+| solver | 1,540,798 | 111,794 | 20 | 188,662 | +678 |
+| register file | 5,123 | 782 | 0 | 725 | +759 |
+| reset synchronizer | 5 | 2 | 0 | 1 | not timed |
+| whole block | 7,402,178 | 290,279 | 33 | 869,307 | +262 |
 
 ## Layout
 
