@@ -131,17 +131,17 @@ module ayb_gate_reset_tb;
   integer valid_beats;
 
   initial begin
-    rst_n      = 1'b0;
-    elem_valid = 16'h0000;
-    elem_data  = {1024{1'b0}};
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = 16'h0000;
-    pwdata     = 32'h0000_0000;
-    pstrb      = 4'h0;
-    pprot      = 3'b001;  // privileged, as the register file requires
-    apb_errors = 0;
+    rst_n       = 1'b0;
+    elem_valid  = 16'h0000;
+    elem_data   = {1024{1'b0}};
+    psel        = 1'b0;
+    penable     = 1'b0;
+    pwrite      = 1'b0;
+    paddr       = 16'h0000;
+    pwdata      = 32'h0000_0000;
+    pstrb       = 4'h0;
+    pprot       = 3'b001;  // privileged, as the register file requires
+    apb_errors  = 0;
     valid_beats = 0;
 
     repeat (RESET_CYCLES) @(posedge clk);
@@ -170,11 +170,11 @@ module ayb_gate_reset_tb;
     checking = 1'b0;
 
     if (unknown_cycles == 0 && apb_errors == 0 && valid_beats > 0) begin
-      $display("PASS: %0d cycles checked, %0d valid output beats", checked_cycles,
-               valid_beats);
+      $display("PASS: %0d cycles checked, %0d valid output beats", checked_cycles, valid_beats);
     end else begin
-      $display("FAIL: %0d of %0d cycles with unknown control outputs, %0d APB errors, %0d valid beats",
-               unknown_cycles, checked_cycles, apb_errors, valid_beats);
+      $display(
+          "FAIL: %0d of %0d cycles with unknown control outputs, %0d APB errors, %0d valid beats",
+          unknown_cycles, checked_cycles, apb_errors, valid_beats);
     end
     $finish;
   end

@@ -110,7 +110,10 @@ parts, each in its own flow run with the parts below it as black boxes:
 - the combiner's tap product `ayb_cmb_prod`, mapped once for its 256 instances,
 - the combiner lane `ayb_cmb_lane` around its products, mapped once for its four
   instances,
-- the combiner and the top themselves, with their lanes or units as black boxes.
+- the solver's column buffers `ayb_solver_colbuf`, mapped by the flow's speed
+  script because the area script took ABC past 8 GB on their muxes,
+- the combiner, the solver and the top themselves, with their lanes, column
+  buffers or units as black boxes.
 
 `syn/stitch.sh` joins the netlists into one hierarchical netlist of `ayb_top`,
 which OpenSTA times as a whole, so the paths between units are timed too. The tap
