@@ -61,7 +61,7 @@ simulation models. Nothing has been measured on a layout.
 | timing at 360 MHz, slow corner, before placement | no negative slack | +262 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
 | block size before placement | none | 7.4 million cells, 290,279 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
-| control outputs after reset from unknown state, gate level | known in every cycle | @gate | `make gate-reset` |
+| control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of each of 8 runs (top, ingest, pre-steering, combiner with RTL tap products, weight bank, covariance estimator, solver, register file), each unit from its netlist inside the RTL of the rest | `make gate-reset` |
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
