@@ -233,206 +233,238 @@ module ayb_tb;
     end
   end
 
-  // APB4 HOST
-  // Every call starts at a rising edge with a setup phase in that cycle. The
-  // request is driven a moment after the edge, because several nonblocking
-  // writes to one signal in one time step commit in no reliable order here.
-  localparam int DRIVE_DELAY = 10;
+  // STATE SHARED WITH THE TESTS
+  localparam int ADAPT_MAX_BEATS = 65536;
 
-  task automatic apb_idle();
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = 16'h0;
-    pwdata = 32'h0;
-    pstrb = 4'h0;
-    pprot = 3'h0;
-  endtask
+  logic [1023:0] adapt_stim[ADAPT_MAX_BEATS];
+  int adapt_beats = 0;
+  longint unsigned reg_beats = 0;  // valid beats since the last reset
 
-  task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
-                          output bit err, output bit done);
-    int waits = 0;
-    rdata = 32'h0;
-    err   = 1'b0;
-    done  = 1'b0;
-    #(DRIVE_DELAY);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? wdata : 32'h0;
-    pstrb = write ? strb : 4'h0;
-    pprot = prot;
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    penable = 1'b1;
-    forever begin
-      @(negedge clk);
-      if (!rst_n) break;
-      if (pready) begin
-        apb_done_cycle = cycle;
-        rdata = prdata;
-        err = pslverr;
-        done = 1'b1;
-        break;
+  always @(beat_seen) reg_beats++;
+
+  always @(negedge clk) if (in_reset) reg_beats = 0;
+
+  function automatic logic [31:0] adapt_file_sample(int element, longint n);
+    longint beat;
+    if (adapt_beats == 0) return 32'h0;
+    beat = (n / 2) % longint'(adapt_beats);
+    return adapt_stim[int'(beat)][64*element+32*int'(n%2)+:32];
+  endfunction
+
+  // HOST AND TESTS
+  // The tests are class methods because Verilator compiles every method to a
+  // function of its own, while module tasks are inlined into one coroutine that
+  // is too large to compile with optimization.
+  class ayb_tb_host;
+
+    // APB4 HOST
+    // Every call starts at a rising edge with a setup phase in that cycle. The
+    // request is driven a moment after the edge, because several nonblocking
+    // writes to one signal in one time step commit in no reliable order here.
+    localparam int DRIVE_DELAY = 10;
+
+    task automatic apb_idle();
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = 16'h0;
+      pwdata = 32'h0;
+      pstrb = 4'h0;
+      pprot = 3'h0;
+    endtask
+
+    task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, input logic [2:0] prot,
+                            output logic [31:0] rdata, output bit err, output bit done);
+      int waits = 0;
+      rdata = 32'h0;
+      err   = 1'b0;
+      done  = 1'b0;
+      #(DRIVE_DELAY);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write;
+      paddr = addr;
+      pwdata = write ? wdata : 32'h0;
+      pstrb = write ? strb : 4'h0;
+      pprot = prot;
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      penable = 1'b1;
+      forever begin
+        @(negedge clk);
+        if (!rst_n) break;
+        if (pready) begin
+          apb_done_cycle = cycle;
+          rdata = prdata;
+          err = pslverr;
+          done = 1'b1;
+          break;
+        end
+        waits++;
+        if (waits > APB_WAIT_LIMIT) begin
+          fail($sformatf("APB access to 0x%04h without PREADY for %0d cycles", addr, waits));
+          finish_run();
+        end
       end
-      waits++;
-      if (waits > APB_WAIT_LIMIT) begin
-        fail($sformatf("APB access to 0x%04h without PREADY for %0d cycles", addr, waits));
-        finish_run();
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      apb_idle();
+    endtask
+
+    task automatic wr(input logic [15:0] addr, input logic [31:0] data,
+                      input logic [3:0] strb = 4'hF, input logic [2:0] prot = 3'b001);
+      logic [31:0] rdata;
+      bit err, done;
+      apb_xfer(1'b1, addr, data, strb, prot, rdata, err, done);
+    endtask
+
+    task automatic wr_status(input logic [15:0] addr, input logic [31:0] data, output bit err);
+      logic [31:0] rdata;
+      bit done;
+      apb_xfer(1'b1, addr, data, 4'hF, 3'b001, rdata, err, done);
+    endtask
+
+    task automatic rd(input logic [15:0] addr, output logic [31:0] data,
+                      input logic [2:0] prot = 3'b001);
+      bit err, done;
+      apb_xfer(1'b0, addr, 32'h0, 4'h0, prot, data, err, done);
+    endtask
+
+    task automatic rd_only(input logic [15:0] addr, input logic [2:0] prot = 3'b001);
+      logic [31:0] data;
+      rd(addr, data, prot);
+    endtask
+
+    function automatic logic [15:0] beam_addr(int beam, logic [15:0] offset);
+      return AYB_REG_BEAM_BASE * 16'(beam + 1) + offset;
+    endfunction
+
+    function automatic logic [15:0] elem_addr(int element, logic [15:0] offset);
+      return AYB_REG_ELEM_BASE + AYB_ELEM_STRIDE * 16'(element) + offset;
+    endfunction
+
+    task automatic tick(int count);
+      repeat (count) @(posedge clk);
+    endtask
+
+    // wait until the beat carrying sample index, then return at the next rising edge
+    task automatic wait_index(longint unsigned index);
+      forever begin
+        @(beat_seen);
+        if (((last_index + 1 - index) & 64'hFFFF_FFFF_FFFF) < 64'h8000_0000_0000) break;
       end
-    end
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    apb_idle();
-  endtask
+      @(posedge clk);
+    endtask
 
-  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
-                    input logic [2:0] prot = 3'b001);
-    logic [31:0] rdata;
-    bit err, done;
-    apb_xfer(1'b1, addr, data, strb, prot, rdata, err, done);
-  endtask
-
-  task automatic wr_status(input logic [15:0] addr, input logic [31:0] data, output bit err);
-    logic [31:0] rdata;
-    bit done;
-    apb_xfer(1'b1, addr, data, 4'hF, 3'b001, rdata, err, done);
-  endtask
-
-  task automatic rd(input logic [15:0] addr, output logic [31:0] data,
-                    input logic [2:0] prot = 3'b001);
-    bit err, done;
-    apb_xfer(1'b0, addr, 32'h0, 4'h0, prot, data, err, done);
-  endtask
-
-  task automatic rd_only(input logic [15:0] addr, input logic [2:0] prot = 3'b001);
-    logic [31:0] data;
-    rd(addr, data, prot);
-  endtask
-
-  function automatic logic [15:0] beam_addr(int beam, logic [15:0] offset);
-    return AYB_REG_BEAM_BASE * 16'(beam + 1) + offset;
-  endfunction
-
-  function automatic logic [15:0] elem_addr(int element, logic [15:0] offset);
-    return AYB_REG_ELEM_BASE + AYB_ELEM_STRIDE * 16'(element) + offset;
-  endfunction
-
-  task automatic tick(int count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  // wait until the beat carrying sample index, then return at the next rising edge
-  task automatic wait_index(longint unsigned index);
-    forever begin
-      @(beat_seen);
-      if (((last_index + 1 - index) & 64'hFFFF_FFFF_FFFF) < 64'h8000_0000_0000) break;
-    end
-    @(posedge clk);
-  endtask
-
-  // Return at the rising edge that starts the cycle of the beat carrying the
-  // index. Only exact while the stream has no gaps.
-  task automatic wait_index_before(longint unsigned index);
-    forever begin
-      @(beat_seen);
-      if (((tb_count + 1 - index) & 64'hFFFF_FFFF_FFFF) < 64'h8000_0000_0000) break;
-    end
-    @(posedge clk);
-  endtask
-
-  // RESET
-  task automatic apply_reset(int low_cycles);
-    #(HALF_PERIOD / 3);
-    rst_n = 1'b0;
-    tick(low_cycles);
-    rst_n <= 1'b1;
-  endtask
-
-  // SETTINGS
-  task automatic arm(int beam, longint unsigned index);
-    wr(beam_addr(beam, AYB_BEAM_ARM_HI), 32'(index >> 32) & 32'hFFFF);
-    wr(beam_addr(beam, AYB_BEAM_ARM_LO), 32'(index));
-  endtask
-
-  task automatic enable_beam(int beam, bit enable);
-    wr(beam_addr(beam, AYB_BEAM_CTRL), {31'h0, enable});
-  endtask
-
-  // swap a manual beam a few beats from now and wait until it has happened
-  task automatic swap_soon(int beam, int beats_ahead = 6);
-    longint unsigned index = tb_count + 2 * beats_ahead;
-    arm(beam, index);
-    wait_index(index);
-  endtask
-
-  function automatic logic [31:0] random_weight(int bits);
-    int magnitude = 1 << (bits - 1);
-    return {16'(rng.range(-magnitude, magnitude - 1)), 16'(rng.range(-magnitude, magnitude - 1))};
-  endfunction
-
-  // exponent and shift giving a final shift near the requested one
-  function automatic logic [31:0] scale_for(int final_shift);
-    int exponent, shift;
-    if (final_shift < 0) begin
-      exponent = (final_shift < -31) ? 31 : rng.range(-final_shift, 31);
-      shift = (final_shift < -31) ? 0 : final_shift + exponent;
-    end else if (final_shift > 63) begin
-      shift = 63;
-      exponent = (final_shift > 95) ? -32 : 63 - final_shift;
-    end else begin
-      exponent = rng.range(-32, 31);
-      shift = final_shift + exponent;
-      if (shift < 0 || shift > 63) begin
-        exponent = 0;
-        shift = final_shift;
+    // Return at the rising edge that starts the cycle of the beat carrying the
+    // index. Only exact while the stream has no gaps.
+    task automatic wait_index_before(longint unsigned index);
+      forever begin
+        @(beat_seen);
+        if (((tb_count + 1 - index) & 64'hFFFF_FFFF_FFFF) < 64'h8000_0000_0000) break;
       end
-    end
-    return {18'h0, 6'(shift), 2'b00, 6'(exponent)};
-  endfunction
+      @(posedge clk);
+    endtask
 
-  task automatic load_shadow(int beam, int weight_bits, int final_shift, bit random_ttd,
-                             int max_ttd = 15);
-    logic [31:0] ttd[2];
-    for (int i = 0; i < AYB_NUM_DOF; i++)
-      wr(beam_addr(beam, AYB_BEAM_SHADOW_W + 16'(4 * i)), random_weight(weight_bits));
-    wr(beam_addr(beam, AYB_BEAM_SHADOW_SCALE), scale_for(final_shift));
-    for (int half = 0; half < 2; half++) begin
-      ttd[half] = 32'h0;
-      for (int e = 0; e < 8; e++) if (random_ttd) ttd[half][4*e+:4] = 4'(rng.range(0, max_ttd));
-      wr(beam_addr(beam, (half != 0) ? AYB_BEAM_SHADOW_TTD_HI : AYB_BEAM_SHADOW_TTD_LO), ttd[half]);
-    end
-  endtask
+    // RESET
+    task automatic apply_reset(int low_cycles);
+      #(HALF_PERIOD / 3);
+      rst_n = 1'b0;
+      tick(low_cycles);
+      rst_n <= 1'b1;
+    endtask
 
-  task automatic random_ingest(int max_align);
-    for (int e = 0; e < AYB_NUM_ELEM; e++) begin
-      real magnitude = 0.3 + 1.65 * rng.uniform();
-      real angle = TWO_PI * rng.uniform();
-      int  cal_i = $rtoi(16384.0 * magnitude * $cos(angle));
-      int  cal_q = $rtoi(16384.0 * magnitude * $sin(angle));
-      wr(elem_addr(e, AYB_ELEM_CAL), {16'(cal_q), 16'(cal_i)});
-      wr(elem_addr(e, AYB_ELEM_ALIGN), 32'(rng.range(0, max_align)));
-    end
-  endtask
+    // SETTINGS
+    task automatic arm(int beam, longint unsigned index);
+      wr(beam_addr(beam, AYB_BEAM_ARM_HI), 32'(index >> 32) & 32'hFFFF);
+      wr(beam_addr(beam, AYB_BEAM_ARM_LO), 32'(index));
+    endtask
 
-  task automatic plant_scene(int sources, real spacing, real amplitude, real noise);
-    plant.num_tones = 0;
-    for (int s = 0; s < sources; s++)
-      plant.add_source(2.0 * rng.uniform() - 1.0, 2.0 * rng.uniform() - 1.0, spacing, amplitude, 6,
-                       0.7);
-    plant.noise_sigma = noise;
-  endtask
+    task automatic enable_beam(int beam, bit enable);
+      wr(beam_addr(beam, AYB_BEAM_CTRL), {31'h0, enable});
+    endtask
 
-  `include "ayb_tb_tests.svh"
-  `include "ayb_tb_adaptive.svh"
-  `include "ayb_tb_regs.svh"
-  `include "ayb_tb_directed.svh"
+    // swap a manual beam a few beats from now and wait until it has happened
+    task automatic swap_soon(int beam, int beats_ahead = 6);
+      longint unsigned index = tb_count + 2 * beats_ahead;
+      arm(beam, index);
+      wait_index(index);
+    endtask
+
+    function automatic logic [31:0] random_weight(int bits);
+      int magnitude = 1 << (bits - 1);
+      return {16'(rng.range(-magnitude, magnitude - 1)), 16'(rng.range(-magnitude, magnitude - 1))};
+    endfunction
+
+    // exponent and shift giving a final shift near the requested one
+    function automatic logic [31:0] scale_for(int final_shift);
+      int exponent, shift;
+      if (final_shift < 0) begin
+        exponent = (final_shift < -31) ? 31 : rng.range(-final_shift, 31);
+        shift = (final_shift < -31) ? 0 : final_shift + exponent;
+      end else if (final_shift > 63) begin
+        shift = 63;
+        exponent = (final_shift > 95) ? -32 : 63 - final_shift;
+      end else begin
+        exponent = rng.range(-32, 31);
+        shift = final_shift + exponent;
+        if (shift < 0 || shift > 63) begin
+          exponent = 0;
+          shift = final_shift;
+        end
+      end
+      return {18'h0, 6'(shift), 2'b00, 6'(exponent)};
+    endfunction
+
+    task automatic load_shadow(int beam, int weight_bits, int final_shift, bit random_ttd,
+                               int max_ttd = 15);
+      logic [31:0] ttd[2];
+      for (int i = 0; i < AYB_NUM_DOF; i++)
+        wr(beam_addr(beam, AYB_BEAM_SHADOW_W + 16'(4 * i)), random_weight(weight_bits));
+      wr(beam_addr(beam, AYB_BEAM_SHADOW_SCALE), scale_for(final_shift));
+      for (int half = 0; half < 2; half++) begin
+        ttd[half] = 32'h0;
+        for (int e = 0; e < 8; e++) if (random_ttd) ttd[half][4*e+:4] = 4'(rng.range(0, max_ttd));
+        wr(beam_addr(beam, (half != 0) ? AYB_BEAM_SHADOW_TTD_HI : AYB_BEAM_SHADOW_TTD_LO),
+           ttd[half]);
+      end
+    endtask
+
+    task automatic random_ingest(int max_align);
+      for (int e = 0; e < AYB_NUM_ELEM; e++) begin
+        real magnitude = 0.3 + 1.65 * rng.uniform();
+        real angle = TWO_PI * rng.uniform();
+        int  cal_i = $rtoi(16384.0 * magnitude * $cos(angle));
+        int  cal_q = $rtoi(16384.0 * magnitude * $sin(angle));
+        wr(elem_addr(e, AYB_ELEM_CAL), {16'(cal_q), 16'(cal_i)});
+        wr(elem_addr(e, AYB_ELEM_ALIGN), 32'(rng.range(0, max_align)));
+      end
+    endtask
+
+    task automatic plant_scene(int sources, real spacing, real amplitude, real noise);
+      plant.num_tones = 0;
+      for (int s = 0; s < sources; s++)
+        plant.add_source(2.0 * rng.uniform() - 1.0, 2.0 * rng.uniform() - 1.0, spacing, amplitude,
+                         6, 0.7);
+      plant.noise_sigma = noise;
+    endtask
+
+  endclass
+
+  class ayb_tb_tests extends ayb_tb_host;
+    `include "ayb_tb_tests.svh"
+    `include "ayb_tb_adaptive.svh"
+    `include "ayb_tb_regs.svh"
+    `include "ayb_tb_directed.svh"
+  endclass
 
   // MAIN
+  ayb_tb_tests tests;
+
   initial begin
-    apb_idle();
+    tests = new;
+    tests.apb_idle();
     elem_valid = 16'h0;
     elem_data = '0;
     // Assert reset with an edge before the first clock, so that every flop with
@@ -455,12 +487,12 @@ module ayb_tb;
     plant = new(data_rng);
     frontend = new(plant);
 
-    tick(4);
+    tests.tick(4);
     rst_n <= 1'b1;
-    tick(3);
-    run_test(test_name);
+    tests.tick(3);
+    tests.run_test(test_name);
     stream_on = 1'b0;
-    tick(DRAIN_CYCLES);
+    tests.tick(DRAIN_CYCLES);
     finish_run();
   end
 

@@ -2,26 +2,16 @@
 // Stimulus and beam configurations come from the scenario generator. Every
 // expected value comes from the adaptive checker, which reads the port log.
 
-localparam int ADAPT_MAX_BEATS = 65536;
 localparam int ADAPT_POLL_GAP = 32;  // clocks between status polls
 localparam int ADAPT_SOLVE_WAIT = 80000;  // clocks allowed for a window and its solve
 localparam int ADAPT_LIMIT = 14400;
 
-logic [1023:0] adapt_stim[ADAPT_MAX_BEATS];
-int adapt_beats = 0;
 int adapt_loading = 0;
 string adapt_dir = "build/tb/adaptive";
 string adapt_case = "";
 longint unsigned adapt_start_index = 0;  // counter index of the last window start
 
 // STIMULUS
-function automatic logic [31:0] adapt_file_sample(int element, longint n);
-  longint beat;
-  if (adapt_beats == 0) return 32'h0;
-  beat = (n / 2) % longint'(adapt_beats);
-  return adapt_stim[int'(beat)][64*element+32*int'(n%2)+:32];
-endfunction
-
 task automatic adapt_load(string name);
   int fd;
   int count;

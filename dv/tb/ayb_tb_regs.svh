@@ -9,13 +9,8 @@ localparam int REG_POLL_GAP = 32;
 localparam logic [31:0] REG_INT_ALL = 32'h001F_FFFF;
 
 int reg_checks = 0;
-longint unsigned reg_beats = 0;  // valid beats since the last reset
 longint unsigned reg_end_index = 0;  // lane 0 index of the last window-end beat
 longint reg_end_cycle = 0;
-
-always @(beat_seen) reg_beats++;
-
-always @(negedge clk) if (in_reset) reg_beats = 0;
 
 // EXPECTATIONS
 function automatic void reg_expect(bit ok, string what);

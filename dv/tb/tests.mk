@@ -2,7 +2,7 @@ TB_BUILD := $(BUILD)/tb
 TB_BIN := $(TB_BUILD)/obj/ayb_tb
 TB_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 TB_SOURCES := dv/tb/ayb_tb_pkg.sv $(TB_CHECKERS) dv/tb/ayb_tb.sv
-TB_JOBS ?= 2
+TB_JOBS ?= $(shell nproc)
 TB_PAR ?= $(shell nproc)
 ADAPT_DIR := $(TB_BUILD)/adaptive
 ADAPT_STAMP := $(ADAPT_DIR)/adapt_i3.info
@@ -31,12 +31,12 @@ TB_TESTS += regs_map:1 regs_strobe:1 regs_refuse:1 regs_live:1 int_sources:1 int
 TB_TESTS += round_floor:1 scale_strobe:1
 
 # Warnings do not stop this build: make lint holds the RTL to -Wall, and the
-# testbench build leaves them in build.log. Verilator inlines every test task
-# into one coroutine of some 300,000 lines, which takes gcc over 20 minutes at
-# -O1, so the C++ is compiled at -O0.
+# testbench build leaves them in build.log. The C++ is split into many files so
+# that the compile runs on every core.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ps/1ps --top-module ayb_tb -Irtl/include -Idv/tb -Wno-fatal \
-	-MAKEFLAGS OPT_FAST=-O0
+	--output-split 3000 --output-split-cfuncs 2000 \
+	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
 TEST_TARGETS += test-model-adaptive test-top
 
