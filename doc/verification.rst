@@ -169,6 +169,14 @@ testbench (``wr``, ``rd``, ``arm``, ``load_shadow``, ``wait_index`` and the
 stream controls) and checks nothing itself except its own progress, such as a
 poll that must end. Anything it measures goes to the log with ``measure``.
 
+The test files are included in the body of the class ``ayb_tb_tests``, which
+extends the host class ``ayb_tb_host`` inside module ``ayb_tb``. Every task is
+therefore a class method and compiles to a C++ function of its own, and it reads
+and drives the module's signals, events and variables directly. A test file holds
+tasks, functions, local parameters and variables that only tasks use. An
+``always`` block, or a variable that one reads, is declared in ``ayb_tb.sv``
+instead.
+
 Adaptive tests use the same testbench and log. Their expected weights come from
 the adaptive model (``ayb_model.lcmv`` with ``fparith``, ``cov`` and
 ``solver``), which reads the same records. The streaming model leaves the engine
@@ -258,7 +266,7 @@ Test list
        and partial beats, LANE_MISMATCH and its clear, long gap bursts
      - latency
    * - ``reset_traffic``
-     - 1
+     - 1, 2
      - three resets in mid-traffic, each asserted inside an APB access phase; a
        read whose access phase is the first cycle out of reset, with a valid beat
        in that cycle; reset values afterwards
@@ -349,7 +357,13 @@ Adaptive tests
 
 The adaptive tests run on the same testbench. Their scenarios (array, interferers,
 constraints, loading) come from ``dv/model/ayb_model/scenario.py``, which writes
-stimulus and configuration files into ``$(BUILD)/tb/adaptive`` before the runs.
+stimulus and configuration files into ``$(BUILD)/tb/adaptive/seed<N>`` before
+the runs, one folder for each seed of an adaptive test in ``TB_TESTS``. Seed 1 is
+each case as listed. A later seed keeps the beams, powers and loading, draws new
+noise and tone phases, and moves every interferer by up to 3 degrees in theta and
+6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
+``adapt_sinr1`` and ``adapt_sinr2`` run on seeds 1 and 2, the other adaptive
+tests on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision

@@ -921,16 +921,16 @@ def rne_array(values, shift):
 # STIMULUS FILES
 
 
-def generate(folder, names):
+def generate(folder, names, seed):
     for name in names:
-        meta = scenario.write_files(scenario.get(name), folder)
-        print(f"wrote {name}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
+        meta = scenario.write_files(scenario.get(name, seed), folder)
+        print(f"wrote {name} seed {seed}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
 
 
 def check(path, verbose):
     log = parse_log(path)
     name = TEST_CASES.get(log.test)
-    scn = scenario.get(name) if name else None
+    scn = scenario.get(name, log.seed) if name else None
     checker = Checker(log, scn)
     if scn is None:
         checker.check(False, f"test {log.test} has no adaptive scenario")
@@ -958,9 +958,10 @@ def main():
     parser.add_argument("--generate", metavar="FOLDER",
                         help="write stimulus and configuration files of the scenarios")
     parser.add_argument("--cases", nargs="*", default=None)
+    parser.add_argument("--seed", type=int, default=1, help="scenario seed of --generate")
     args = parser.parse_args()
     if args.generate:
-        generate(args.generate, args.cases or sorted(scenario.CASES))
+        generate(args.generate, args.cases or sorted(scenario.CASES), args.seed)
         return 0
     if not args.logs:
         print("FAIL: no log given")

@@ -7,7 +7,7 @@ localparam int ADAPT_SOLVE_WAIT = 80000;  // clocks allowed for a window and its
 localparam int ADAPT_LIMIT = 14400;
 
 int adapt_loading = 0;
-string adapt_dir = "build/tb/adaptive";
+string adapt_dir;
 string adapt_case = "";
 longint unsigned adapt_start_index = 0;  // counter index of the last window start
 
@@ -16,7 +16,8 @@ task automatic adapt_load(string name);
   int fd;
   int count;
   string path;
-  void'($value$plusargs("ADAPT_DIR=%s", adapt_dir));
+  if (!$value$plusargs("ADAPT_DIR=%s", adapt_dir))
+    adapt_dir = $sformatf("build/tb/adaptive/seed%0d", seed);
   adapt_case = name;
   path = {adapt_dir, "/", name, ".info"};
   fd = $fopen(path, "r");

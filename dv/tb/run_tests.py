@@ -19,7 +19,7 @@ def simulate(args, entry):
     command = [args.bin, f"+TEST={name}", f"+SEED={seed}", f"+LOG={log}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     if args.adapt_dir:
-        command.append(f"+ADAPT_DIR={args.adapt_dir}")
+        command.append(f"+ADAPT_DIR={os.path.join(args.adapt_dir, f'seed{seed}')}")
     command += args.run_args.format(name=name, seed=seed).split()
     try:
         with open(out, "w") as handle:

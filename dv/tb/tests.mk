@@ -5,7 +5,6 @@ TB_SOURCES := dv/tb/ayb_tb_pkg.sv $(TB_CHECKERS) dv/tb/ayb_tb.sv
 TB_JOBS ?= $(shell nproc)
 TB_PAR ?= $(shell nproc)
 ADAPT_DIR := $(TB_BUILD)/adaptive
-ADAPT_STAMP := $(ADAPT_DIR)/adapt_i3.info
 
 # test:seed
 TB_TESTS := \
@@ -16,12 +15,12 @@ TB_TESTS := \
 	beam_reconfig:1 \
 	saturation:1 \
 	gaps_mismatch:1 gaps_mismatch:2 \
-	reset_traffic:1 \
+	reset_traffic:1 reset_traffic:2 \
 	shift_release:1 \
 	counter_wrap:1 \
 	adaptive_rules:1
 TB_TESTS += \
-	adapt_sinr1:1 adapt_sinr2:1 adapt_sinr3:1 \
+	adapt_sinr1:1 adapt_sinr2:1 adapt_sinr3:1 adapt_sinr1:2 adapt_sinr2:2 \
 	adapt_time:1 adapt_kseq:1 \
 	adapt_fallback_qw:1 adapt_dead:1 adapt_full:1 \
 	adapt_swap_last:1 adapt_reset:1 adapt_abort:1 adapt_reconfig:1 \
@@ -49,13 +48,17 @@ $(TB_BIN): $(TB_SOURCES) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.v' -o
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ayb_tb -F $(RTL_F) $(TB_SOURCES) \
 		> $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
-test-top: $(TB_BIN) $(ADAPT_STAMP)
+# one scenario folder per seed of an adaptive test
+ADAPT_SEEDS = $(sort $(foreach entry,$(filter adapt_%,$(TB_TESTS)),$(lastword $(subst :, ,$(entry)))))
+ADAPT_STAMPS = $(foreach seed,$(ADAPT_SEEDS),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info)
+
+test-top: $(TB_BIN) $(ADAPT_STAMPS)
 	$(PYTHON) dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
 		--adapt-dir $(ADAPT_DIR) --run-args '$(TB_RUN_ARGS)' -v $(TB_TESTS)
 
 # ADAPTIVE SCENARIOS
-$(ADAPT_STAMP): dv/model/ayb_model/scenario.py dv/model/check_adaptive.py
-	$(PYTHON) dv/model/check_adaptive.py --generate $(ADAPT_DIR)
+$(ADAPT_DIR)/seed%/adapt_i3.info: dv/model/ayb_model/scenario.py dv/model/check_adaptive.py
+	$(PYTHON) dv/model/check_adaptive.py --generate $(ADAPT_DIR)/seed$* --seed $*
 
 test-model-adaptive:
 	$(PYTHON) dv/model/test_model_adaptive.py

@@ -329,7 +329,22 @@ CASES = {
 }
 
 
-def get(name):
+# A later seed keeps the beams and powers of a case, draws new noise and tone
+# phases, and moves every interferer a few degrees.
+SEED_THETA_SPREAD = 3.0
+SEED_PHI_SPREAD = 6.0
+
+
+def get(name, seed=1):
     if name not in CASES:
         raise KeyError("unknown adaptive case %s" % name)
-    return CASES[name]
+    scn = CASES[name]
+    if seed == 1:
+        return scn
+    rng = np.random.default_rng([scn.seed, seed])
+    moved = []
+    for src in scn.interferers:
+        theta = src.theta + rng.uniform(-SEED_THETA_SPREAD, SEED_THETA_SPREAD)
+        phi = src.phi + rng.uniform(-SEED_PHI_SPREAD, SEED_PHI_SPREAD)
+        moved.append(dataclasses.replace(src, theta=theta, phi=phi))
+    return dataclasses.replace(scn, seed=1000 * scn.seed + seed, interferers=moved)
