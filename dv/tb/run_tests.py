@@ -54,9 +54,26 @@ def main():
     parser.add_argument("tests", nargs="+", help="name:seed")
     args = parser.parse_args()
 
-    # SIMULATIONS
+    # SIMULATIONS AND MODEL CHECKS
+    # An adaptive test is checked as soon as its own simulation ends. The
+    # streaming checker takes every streaming log at once, so that it can count
+    # the test plan's cover points over the whole set, and runs once those
+    # simulations are done.
+    stream_entries = [entry for entry in args.tests if not entry.startswith("adapt_")]
+    adaptive_entries = [entry for entry in args.tests if entry.startswith("adapt_")]
+
+    def simulate_and_check(entry):
+        run = simulate(args, entry)
+        return run, check("check_adaptive.py", [run[2]], args.verbose)
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        runs = list(pool.map(lambda entry: simulate(args, entry), args.tests))
+        stream_jobs = [pool.submit(simulate, args, entry) for entry in stream_entries]
+        adaptive_jobs = [pool.submit(simulate_and_check, entry) for entry in adaptive_entries]
+        stream = [job.result() for job in stream_jobs]
+        stream_result = check("check_stream.py", [run[2] for run in stream],
+                              args.verbose) if stream else None
+        adaptive = [job.result() for job in adaptive_jobs]
+    runs = stream + [run for run, _ in adaptive]
 
     failed = set()
     for name, seed, _, error in runs:
@@ -64,23 +81,15 @@ def main():
             print(f"FAIL {name} seed {seed}: {error}")
             failed.add((name, seed))
 
-    # MODEL CHECKS
-    # The streaming checker takes every log at once, so that it can count the
-    # test plan's cover points over the whole set.
-    stream = [run for run in runs if not run[0].startswith("adapt_")]
-    adaptive = [run for run in runs if run[0].startswith("adapt_")]
-    if stream:
-        ok, text = check("check_stream.py", [run[2] for run in stream], args.verbose)
+    if stream_result:
+        ok, text = stream_result
         print(text, end="")
         for name, seed, _, _ in stream:
             if re.search(rf"^PASS {re.escape(name)} seed {seed}:", text, re.M) is None:
                 failed.add((name, seed))
         if not ok and not failed:
             failed.add(("check_stream", "-"))
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda run: check("check_adaptive.py", [run[2]], args.verbose),
-                                adaptive))
-    for (name, seed, _, _), (ok, text) in zip(adaptive, results):
+    for (name, seed, _, _), (ok, text) in adaptive:
         print(text, end="")
         if not ok:
             failed.add((name, seed))
