@@ -9,6 +9,12 @@ import sys
 
 MODEL = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model")
 
+# The checkers run one BLAS thread each, because the runner already keeps every
+# core busy and each idle OpenBLAS thread spins on a core of its own.
+CHECK_ENV = dict(os.environ)
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS"):
+    CHECK_ENV.setdefault(variable, "1")
+
 
 def simulate(args, entry):
     name, seed = entry.split(":")
@@ -38,7 +44,7 @@ def simulate(args, entry):
 
 def check(script, logs, verbose):
     command = [sys.executable, os.path.join(MODEL, script)] + (["-v"] if verbose else []) + logs
-    result = subprocess.run(command, capture_output=True, text=True)
+    result = subprocess.run(command, capture_output=True, text=True, env=CHECK_ENV)
     return result.returncode == 0, result.stdout + result.stderr
 
 
