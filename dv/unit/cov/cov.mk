@@ -4,7 +4,7 @@ COV_SEED ?= 7
 .PHONY: test-cov
 test-cov:
 	mkdir -p $(COV_BUILD)
-	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
+	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) \
 	  --x-assign unique --x-initial unique \
 	  --top-module ayb_cov_tb -Mdir $(COV_BUILD)/obj -o ayb_cov_tb \
 	  +incdir+rtl/include -F rtl/common/common.f -F rtl/cov/cov.f \

@@ -4,7 +4,7 @@ FP_SEED ?= 1
 .PHONY: test-fp
 test-fp:
 	mkdir -p $(FP_BUILD)
-	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) \
+	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) \
 	  --top-module tb_fp -Mdir $(FP_BUILD)/obj -o tb_fp \
 	  +incdir+rtl/include -F rtl/solver/fp.f dv/unit/fp/tb_fp.sv
 	$(PYTHON) dv/unit/fp/run_fp.py --sim $(FP_BUILD)/obj/tb_fp --work $(FP_BUILD)/run \

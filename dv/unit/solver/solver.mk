@@ -5,7 +5,8 @@ TEST_TARGETS += test-solver
 
 test-solver:
 	mkdir -p $(SOLVER_BUILD)
-	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) \
+	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_solver --Mdir $(SOLVER_BUILD)/obj_dir -o tb_solver \
 	  +incdir+rtl/include -F rtl/common/common.f \
 	  -F rtl/solver/solver.f dv/checkers/ayb_solver_chk.sv dv/unit/solver/tb_solver.sv
