@@ -172,14 +172,18 @@ module ayb_tb;
   end
 
   // PORT LOG
-  logic   last_rst = 1'bx;
+  // The first record is forced by a flag, because --x-assign unique would
+  // replace an X start value of last_rst with a random one.
+  bit     rst_logged = 1'b0;
+  logic   last_rst;
   longint setup_cycle = 0;
   longint apb_done_cycle = 0;
 
   always @(negedge clk) begin
     if (log_fd != 0) begin
-      if (rst_n !== last_rst) $fdisplay(log_fd, "S %0d %0d", cycle, rst_n);
-      last_rst = rst_n;
+      if (!rst_logged || rst_n !== last_rst) $fdisplay(log_fd, "S %0d %0d", cycle, rst_n);
+      rst_logged = 1'b1;
+      last_rst   = rst_n;
       if (elem_valid != 16'h0) $fdisplay(log_fd, "L %0d %04h %0256h", cycle, elem_valid, elem_data);
       if (psel && !penable) setup_cycle = cycle;
       if (psel && penable && pready)
