@@ -7,7 +7,12 @@ import os
 import sys
 import traceback
 
-import numpy as np
+# One BLAS thread per check. The checks run in parallel, and idle OpenBLAS
+# threads spinning on a loaded machine cost far more than the work they share.
+# It also keeps the double-precision figures independent of the core count.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
