@@ -17,7 +17,7 @@ import numpy as np  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
-from ayb_model.stream import StreamModel, parse_log, rne, s16, sat16  # noqa: E402
+from ayb_model.stream import Ingest, LaneTable, StreamModel, parse_log, s16  # noqa: E402
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -181,6 +181,7 @@ class Solve:
 class Checker:
     def __init__(self, log, scn):
         self.log = log
+        self.lanes = LaneTable(log)
         self.scn = scn
         self.passed = 0
         self.failed = 0
@@ -230,9 +231,7 @@ class Checker:
         self.single = False
         self.beams = [BeamState(), BeamState()]
         self.position = 0
-        self.raw = [[] for _ in range(16)]
-        self.aligned_re = [[] for _ in range(16)]
-        self.aligned_im = [[] for _ in range(16)]
+        self.ingest = Ingest(self.lanes)
         self.beats = {}  # cycle -> (position, index)
         self.window = None
         self.next_start = None  # valid beats until the next window start
@@ -452,21 +451,7 @@ class Checker:
     # LANES
     def take_beat(self, cycle, data):
         position = self.position
-        for e in range(16):
-            word = data >> (64 * e)
-            cal_i = s16(self.cal[e])
-            cal_q = s16(self.cal[e] >> 16)
-            for lane in range(2):
-                i_in = s16(word >> (32 * lane))
-                q_in = s16(word >> (32 * lane + 16))
-                re = sat16(rne(i_in * cal_i - q_in * cal_q, 14))
-                im = sat16(rne(i_in * cal_q + q_in * cal_i, 14))
-                self.raw[e].append((re, im))
-            for lane in range(2):
-                source = position + lane - self.align[e]
-                value = self.raw[e][source] if source >= 0 else (0, 0)
-                self.aligned_re[e].append(value[0])
-                self.aligned_im[e].append(value[1])
+        self.ingest.take(cycle, self.cal, self.align)
         index = self.counter
         self.beats[cycle] = (position, index)
 
@@ -641,8 +626,7 @@ class Checker:
                 self.event(REG["AYB_INT_BEAM0_FAULT"] + b, cycle)
 
     def window_sums(self, solve):
-        x_re = np.array(self.aligned_re, dtype=np.int64)
-        x_im = np.array(self.aligned_im, dtype=np.int64)
+        x_re, x_im = self.ingest.aligned()
         return cov.window_covariance(x_re, x_im, solve.start_position)
 
     # RUN
@@ -680,8 +664,7 @@ class Checker:
             "solves": self.solves,
             "reads": self.pending_reads,
             "status": self.status_expect,
-            "x": (np.array(self.aligned_re, dtype=np.int64),
-                  np.array(self.aligned_im, dtype=np.int64)),
+            "x": self.ingest.aligned(),
             "int_events": self.int_events,
             "int_clears": self.int_clears,
         }

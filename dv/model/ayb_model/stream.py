@@ -1,4 +1,5 @@
 from collections import Counter
+from functools import lru_cache
 
 import numpy as np
 
@@ -110,6 +111,138 @@ def s16(value):
 def s6(value):
     value &= 0x3F
     return value - 0x40 if value & 0x20 else value
+
+
+def s16_array(words):
+    return ((words & 0xFFFF) ^ 0x8000) - 0x8000
+
+
+def rne14_array(values):
+    """rne(value, 14) of every element, as floor((v + 2^13 - 1 + bit 14) / 2^14)."""
+    return (values + 0x1FFF + (values >> 14 & 1)) >> 14
+
+
+# INGEST ARITHMETIC
+LANE_BYTES = NUM_ELEM * 8
+LANE_MASK = (1 << (8 * LANE_BYTES)) - 1
+INGEST_BLOCK = 2048  # beats calibrated ahead while the calibration and alignment hold
+TAP_ELEMENT = np.repeat(np.arange(NUM_ELEM), 4)
+TAP_DELAY = np.tile(np.arange(4), NUM_ELEM)
+ELEMENT_ROW = np.arange(NUM_ELEM)[:, None]
+
+
+@lru_cache(maxsize=256)
+def calibration(cal):
+    words = np.array([word & 0xFFFFFFFF for word in cal], dtype=np.int64)
+    return s16_array(words)[:, None], s16_array(words >> 16)[:, None]
+
+
+class LaneTable:
+    """Full beats of a log in cycle order, with their I/Q words as (beats, 16, 2, 2)."""
+
+    def __init__(self, log):
+        self.cycles = sorted(c for c, (valid, _) in log.lanes.items() if valid == 0xFFFF)
+        self.index = {cycle: n for n, cycle in enumerate(self.cycles)}
+        data = b"".join((log.lanes[c][1] & LANE_MASK).to_bytes(LANE_BYTES, "little")
+                        for c in self.cycles)
+        self.words = np.frombuffer(data, dtype="<i2").reshape(-1, NUM_ELEM, 2, 2)
+
+
+class Ingest:
+    """Calibrated and aligned samples of every element, indexed by position.
+
+    A beat's samples depend only on its lane words and on the calibration and
+    alignment in force when it is taken, so a block of the following beats is
+    computed at once and computed again from the beat where either setting
+    changes.
+    """
+
+    def __init__(self, table):
+        self.table = table
+        self.size = 0
+        self.next_beat = None
+        self.block_start = 0
+        self.block_end = 0
+        self.block_cal = None
+        self.block_align = None
+        self.raw_re = self.raw_im = self.aligned_re = self.aligned_im = None
+
+    def reserve(self, size):
+        if self.raw_re is None:
+            shape = (NUM_ELEM, max(1024, size))
+            self.raw_re = np.zeros(shape, dtype=np.int64)
+            self.raw_im = np.zeros(shape, dtype=np.int64)
+            self.aligned_re = np.zeros(shape, dtype=np.int64)
+            self.aligned_im = np.zeros(shape, dtype=np.int64)
+        while self.raw_re.shape[1] < size:
+            for name in ("raw_re", "raw_im", "aligned_re", "aligned_im"):
+                array = getattr(self, name)
+                setattr(self, name, np.concatenate([array, np.zeros_like(array)], axis=1))
+
+    def compute_block(self, beat, cal, align):
+        end = min(beat + INGEST_BLOCK, len(self.table.cycles))
+        count = end - beat
+        first = self.size
+        last = first + 2 * count
+        self.reserve(last)
+
+        # calibration
+        words = self.table.words[beat:end].astype(np.int64).transpose(1, 0, 2, 3)
+        i_in = words[:, :, :, 0].reshape(NUM_ELEM, 2 * count)
+        q_in = words[:, :, :, 1].reshape(NUM_ELEM, 2 * count)
+        cal_i, cal_q = calibration(tuple(cal))
+        real = rne14_array(i_in * cal_i - q_in * cal_q)
+        imag = rne14_array(i_in * cal_q + q_in * cal_i)
+        sample_re = np.minimum(np.maximum(real, -32768), 32767)
+        sample_im = np.minimum(np.maximum(imag, -32768), 32767)
+        self.raw_re[:, first:last] = sample_re
+        self.raw_im[:, first:last] = sample_im
+
+        # alignment
+        source = np.arange(first, last)[None, :] - np.array(align, dtype=np.int64)[:, None]
+        valid = source >= 0
+        source = np.where(valid, source, 0)
+        self.aligned_re[:, first:last] = np.where(valid, self.raw_re[ELEMENT_ROW, source], 0)
+        self.aligned_im[:, first:last] = np.where(valid, self.raw_im[ELEMENT_ROW, source], 0)
+
+        saturated = ((sample_re != real) | (sample_im != imag)).reshape(NUM_ELEM, count, 2)
+        self.block_saturated = saturated.any(axis=2)
+        self.block_count = saturated.sum(axis=(0, 2)).tolist()
+        self.block_start = beat
+        self.block_end = end
+        self.block_cal = list(cal)
+        self.block_align = list(align)
+
+    def take(self, cycle, cal, align):
+        """Add the beat of that cycle (two positions).
+
+        Return the elements with a saturated sample and the number of such samples.
+        """
+        beat = self.table.index[cycle]
+        if beat != self.next_beat or beat >= self.block_end or cal != self.block_cal or \
+                align != self.block_align:
+            self.compute_block(beat, cal, align)
+        self.next_beat = beat + 1
+        self.size += 2
+        offset = beat - self.block_start
+        count = self.block_count[offset]
+        if not count:
+            return [], 0
+        return np.flatnonzero(self.block_saturated[:, offset]).tolist(), count
+
+    def taps(self, position, ttd):
+        """Tap vector v[4e + k] = x_e[p - T_e - k] at one position, zero before position 0."""
+        source = position - np.array(ttd, dtype=np.int64)[TAP_ELEMENT] - TAP_DELAY
+        valid = source >= 0
+        source = np.where(valid, source, 0)
+        return (np.where(valid, self.aligned_re[TAP_ELEMENT, source], 0),
+                np.where(valid, self.aligned_im[TAP_ELEMENT, source], 0))
+
+    def aligned(self):
+        if self.raw_re is None:
+            empty = np.zeros((NUM_ELEM, 0), dtype=np.int64)
+            return empty, empty.copy()
+        return self.aligned_re[:, :self.size].copy(), self.aligned_im[:, :self.size].copy()
 
 
 def strobe_mask(strb):
@@ -297,6 +430,7 @@ class Beam:
 class StreamModel:
     def __init__(self, log):
         self.log = log
+        self.lanes = LaneTable(log)
         self.passed = 0
         self.failed = 0
         self.cases = []
@@ -323,8 +457,7 @@ class StreamModel:
         self.engine_used = False
         self.beams = [Beam(), Beam()]
         self.position = 0
-        self.raw = [[] for _ in range(NUM_ELEM)]
-        self.aligned = [[] for _ in range(NUM_ELEM)]
+        self.ingest = Ingest(self.lanes)
         self.flight = []
 
     # RESULTS
@@ -353,38 +486,16 @@ class StreamModel:
         return in_reset
 
     # INGEST
-    def calibrate(self, element, i_in, q_in):
-        word = self.cal[element]
-        cal_i = s16(word)
-        cal_q = s16(word >> 16)
-        real = i_in * cal_i - q_in * cal_q
-        imag = i_in * cal_q + q_in * cal_i
-        real_r = rne(real, 14)
-        imag_r = rne(imag, 14)
-        saturated = sat16(real_r) != real_r or sat16(imag_r) != imag_r
-        return (sat16(real_r), sat16(imag_r)), saturated
-
     def take_beat(self, cycle, data):
         position = self.position
-        sat_any = False
-        for e in range(NUM_ELEM):
-            word = data >> (64 * e)
-            for lane in range(2):
-                i_in = s16(word >> (32 * lane))
-                q_in = s16(word >> (32 * lane + 16))
-                sample, saturated = self.calibrate(e, i_in, q_in)
-                if saturated:
-                    self.elem_sat[e].event(cycle)
-                    sat_any = True
-                    self.cover["ingest_sat"] += 1
-                self.raw[e].append(sample)
-            if self.align[e] == 63:
-                self.cover["align_63"] += 1
-            for lane in range(2):
-                source = position + lane - self.align[e]
-                self.aligned[e].append(self.raw[e][source] if source >= 0 else (0, 0))
-        if sat_any:
+        elements, count = self.ingest.take(cycle, self.cal, self.align)
+        for e in elements:
+            self.elem_sat[e].event(cycle)
+        if count:
             self.status[INT_ELEM_SAT].event(cycle)
+            self.cover["ingest_sat"] += count
+        if 63 in self.align:
+            self.cover["align_63"] += self.align.count(63)
 
         # bank tags and swaps
         index = self.counter
@@ -432,16 +543,10 @@ class StreamModel:
             for lane in range(2):
                 bank = beam.banks[beat["tags"][b][lane]]
                 p = beat["position"] + lane
-                x_re = np.zeros(NUM_DOF, dtype=np.int64)
-                x_im = np.zeros(NUM_DOF, dtype=np.int64)
-                for e in range(NUM_ELEM):
-                    line = self.aligned[e]
-                    for k in range(4):
-                        q = p - bank.ttd[e] - k
-                        if q >= 0:
-                            x_re[4 * e + k], x_im[4 * e + k] = line[q]
-                w_re = np.array([s16(w) for w in bank.weights], dtype=np.int64)
-                w_im = np.array([s16(w >> 16) for w in bank.weights], dtype=np.int64)
+                x_re, x_im = self.ingest.taps(p, bank.ttd)
+                words = np.array(bank.weights, dtype=np.int64)
+                w_re = s16_array(words)
+                w_im = s16_array(words >> 16)
                 acc_re = int(np.dot(w_re, x_re) + np.dot(w_im, x_im))
                 acc_im = int(np.dot(w_re, x_im) - np.dot(w_im, x_re))
                 if max(bank.ttd) == 15:
