@@ -217,6 +217,55 @@ def ref_add(a, b, sign):
     return ref_round(ref_value(a) + sign * ref_value(b))
 
 
+# ARRAY OPERATORS
+# The solver runs on the array forms, so they must give the scalar bits.
+
+
+def test_float_arrays(res):
+    rng = random.Random(SEED + 1)
+    a = []
+    b = []
+    for n in range(4 * RANDOM_CASES):
+        first = random_word(rng)
+        second = random_word(rng)
+        if n % 2 and not nonfinite(first) and not zero(first):
+            # exponent gaps on both sides of the point past which one addend vanishes
+            exp = min(126, max(1, (first >> 24 & 0x7F) + rng.randint(-30, 30)))
+            frac = rng.choice([0, 0xFFFFFF, rng.getrandbits(24)])
+            second = rng.getrandbits(1) << 31 | exp << 24 | frac
+        a.append(first)
+        b.append(second)
+    words_a = np.array(a, dtype=np.int64)
+    words_b = np.array(b, dtype=np.int64)
+    checks = [("mul", fp.mul_array(words_a, words_b), lambda x, y: fp.mul(x, y)),
+              ("add", fp.add_array(words_a, words_b), lambda x, y: fp.add(x, y)),
+              ("sub", fp.add_array(words_a, words_b, sub=True),
+               lambda x, y: fp.add(x, y, sub=True))]
+    for name, got, scalar in checks:
+        wrong = [(x, y) for x, y, g in zip(a, b, got.tolist()) if g != scalar(x, y)]
+        res.check(not wrong, f"{name}_array differs from {name} for {len(wrong)} operand pairs, "
+                  f"first {[f'{x:08x} {y:08x}' for x, y in wrong[:1]]}")
+
+    values = [rng.choice([-1, 1]) * rng.getrandbits(rng.randint(0, 61)) for _ in a]
+    scales = [rng.randint(-150, 90) for _ in a]
+    got = fp.round_array(np.array(values, dtype=np.int64), np.array(scales, dtype=np.int64))
+    wrong = sum(g != fp.round_scaled(v, s) for v, s, g in zip(values, scales, got.tolist()))
+    res.check(wrong == 0, f"round_array differs from round_scaled in {wrong} cases")
+
+    count = len(a) // 6
+    conj = np.array([rng.random() < 0.5 for _ in range(count)])
+    parts = [words_a[:count], words_b[:count], words_a[count:2 * count],
+             words_b[count:2 * count], words_a[2 * count:3 * count], words_b[2 * count:3 * count]]
+    got_re, got_im = fp.cmsub_array((parts[0], parts[1]), (parts[2], parts[3]),
+                                    (parts[4], parts[5]), conj_y=conj)
+    wrong = 0
+    for n in range(count):
+        want = fp.cmsub(*[(int(parts[2 * k][n]), int(parts[2 * k + 1][n])) for k in range(3)],
+                        conj_y=bool(conj[n]))
+        wrong += want != (int(got_re[n]), int(got_im[n]))
+    res.check(wrong == 0, f"cmsub_array differs from cmsub in {wrong} cases")
+
+
 # WINDOW SUMS
 
 
@@ -341,7 +390,7 @@ def test_solver(res):
 
 def main():
     res = Results()
-    for test in (test_float, test_cov, test_solver):
+    for test in (test_float, test_float_arrays, test_cov, test_solver):
         try:
             test(res)
         except Exception:  # a crash is a failure, never a skip

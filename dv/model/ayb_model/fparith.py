@@ -1,6 +1,8 @@
 from fractions import Fraction
 from math import isqrt
 
+import numpy as np
+
 EXP_W = 7
 FRAC_W = 24
 SIG_W = FRAC_W + 1
@@ -223,3 +225,102 @@ def to_fixed16_err(a, shift):
 
 def to_fixed16(a, shift):
     return to_fixed16_err(a, shift)[0]
+
+
+# ARRAY OPERATORS
+# Elementwise mul, add and cmsub on int64 arrays of encodings. They give the
+# bits of the scalar operators above and serve the solver's vector steps.
+
+SIGN = 0x8000_0000
+FRAC_MASK = (1 << FRAC_W) - 1
+FAR = SIG_W + 2  # exponent gap past which the smaller addend cannot change the sum
+
+
+def bit_length_array(mag):
+    """Bit length of every element of a non-negative int64 array below 2^62."""
+    length = np.frexp(mag.astype(np.float64))[1].astype(np.int64)
+    # the conversion to float may round up to the next power of two
+    return length - (np.left_shift(1, np.maximum(length - 1, 0)) > mag)
+
+
+def round_array(value, scale):
+    """round_scaled(value, scale) of every element, |value| < 2^62."""
+    sign = (value < 0).astype(np.int64)
+    mag = np.abs(value)
+    length = bit_length_array(mag)
+    down = np.maximum(length - SIG_W, 0)
+    quotient = (mag >> down) << np.maximum(SIG_W - length, 0)
+    rest = mag & ((np.int64(1) << down) - 1)
+    half = (np.int64(1) << down) >> 1
+    odd = (quotient & 1) == 1
+    quotient = quotient + ((down > 0) & ((rest > half) | ((rest == half) & odd)))
+    carry = quotient >> SIG_W
+    quotient = quotient >> carry
+    exp = length + carry - 1 + scale + BIAS
+    word = (sign << 31) | (np.clip(exp, 0, EXP_NONFINITE) << FRAC_W) | (quotient & FRAC_MASK)
+    word = np.where(exp > EXP_MAX, NONFINITE, word)
+    return np.where((exp < EXP_MIN) | (mag == 0), ZERO, word)
+
+
+def fields_array(bits):
+    return bits >> FRAC_W & EXP_NONFINITE, ((1 << FRAC_W) | (bits & FRAC_MASK)), bits >> 31 & 1
+
+
+def mantissa_array(bits):
+    """Signed significand and scale of every element, (0, 0) for zero."""
+    exp, sig, sign = fields_array(bits)
+    zero = exp == 0
+    return np.where(zero, 0, np.where(sign == 1, -sig, sig)), np.where(zero, 0, exp - BIAS - FRAC_W)
+
+
+def mul_array(a, b):
+    exp_a = a >> FRAC_W & EXP_NONFINITE
+    exp_b = b >> FRAC_W & EXP_NONFINITE
+    ma, sa = mantissa_array(a)
+    mb, sb = mantissa_array(b)
+    word = round_array(ma * mb, sa + sb)
+    word = np.where((exp_a == 0) | (exp_b == 0), ZERO, word)
+    return np.where((exp_a == EXP_NONFINITE) | (exp_b == EXP_NONFINITE), NONFINITE, word)
+
+
+def add_array(a, b, sub=False):
+    exp_a = a >> FRAC_W & EXP_NONFINITE
+    exp_b = b >> FRAC_W & EXP_NONFINITE
+    ma, sa = mantissa_array(a)
+    mb, sb = mantissa_array(b)
+    if sub:
+        mb = -mb
+
+    # Past FAR the sum rounds to the larger operand, so only near pairs are
+    # aligned, which keeps every shifted value inside int64.
+    gap = sa - sb
+    near = np.abs(gap) < FAR
+    low = np.minimum(sa, sb)
+    shift_a = np.where(near, sa - low, 0)
+    shift_b = np.where(near, sb - low, 0)
+    total = np.where(near, (ma << shift_a) + (mb << shift_b), np.where(gap > 0, ma, mb))
+    scale = np.where(near, low, np.where(gap > 0, sa, sb))
+    total = np.where(ma == 0, mb, np.where(mb == 0, ma, total))
+    scale = np.where(ma == 0, sb, np.where(mb == 0, sa, scale))
+    word = round_array(total, scale)
+    return np.where((exp_a == EXP_NONFINITE) | (exp_b == EXP_NONFINITE), NONFINITE, word)
+
+
+def cmsub_array(acc, x, y, conj_y=False):
+    """cmsub of every element, each complex operand a pair of arrays.
+
+    conj_y may be a mask. Negating an operand only flips the sign of each
+    product and each addend, so acc - x conj(y) is taken as acc - x y' with the
+    sign of Im y flipped, with the same bits.
+    """
+    xr, xi = x
+    yr, yi = y
+    ar, ai = acc
+    yi = np.where(conj_y, yi ^ SIGN, yi)
+    rr = mul_array(xr, yr)
+    ii = mul_array(xi, yi)
+    ir = mul_array(xi, yr)
+    ri = mul_array(xr, yi)
+    sr = add_array(rr, ii, sub=True)
+    si = add_array(ri, ir)
+    return add_array(ar, sr, sub=True), add_array(ai, si, sub=True)

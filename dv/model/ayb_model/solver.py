@@ -1,5 +1,7 @@
 import dataclasses
 
+import numpy as np
+
 from . import fparith as fp
 
 N = 64
@@ -102,6 +104,12 @@ class Tracker:
             self.hit = True
         return value
 
+    def arrays(self, *values):
+        for value in values:
+            if np.any(value >> fp.FRAC_W & fp.EXP_NONFINITE == fp.EXP_NONFINITE):
+                self.hit = True
+        return values
+
 
 # STORED MATRIX
 
@@ -110,11 +118,15 @@ def stored_distances(t):
     return range(1, STORED_DIST + 1) if t < N // 2 else range(1, STORED_DIST)
 
 
-def lower(v, p, q):
-    """A[p][q] for p > q from the stored values."""
-    if p - q > STORED_DIST:
-        return v[p][q - p + N]
-    return conj(v[q][p - q])
+def stored_index():
+    """Row t, distance s and column (t + s) mod 64 of every stored off-diagonal entry."""
+    pairs = [(t, s) for t in range(N) for s in stored_distances(t)]
+    rows = np.array([t for t, _ in pairs], dtype=np.int64)
+    dists = np.array([s for _, s in pairs], dtype=np.int64)
+    return rows, dists, (rows + dists) % N
+
+
+STORED_ROW, STORED_DIST_INDEX, STORED_COL = stored_index()
 
 
 # SOLVE
@@ -154,35 +166,92 @@ def solve(r_re, r_im, loading, configs, taking_part):
                       if k < cfg.num_cons else ZERO_C for k in range(MAX_CONS)])
 
     # Factorization
+    # Every update of step j is elementwise once column j is known, so each step
+    # runs as two calls of the array operators, which give the scalar bits.
+    v_re = np.zeros((N, STORED_DIST + 1), dtype=np.int64)
+    v_im = np.zeros((N, STORED_DIST + 1), dtype=np.int64)
+    for t, s, _ in zip(STORED_ROW.tolist(), STORED_DIST_INDEX.tolist(), STORED_COL.tolist()):
+        v_re[t, s], v_im[t, s] = v[t][s]
+    d = np.array(d, dtype=np.int64)
+    rhs_re = np.array([[z[0] for z in row] for row in b_rhs], dtype=np.int64)
+    rhs_im = np.array([[z[1] for z in row] for row in b_rhs], dtype=np.int64)
+    gram_re = np.zeros((NUM_BEAM, MAX_CONS, MAX_CONS), dtype=np.int64)
+    gram_im = np.zeros((NUM_BEAM, MAX_CONS, MAX_CONS), dtype=np.int64)
+    upper_b, upper_k, upper_l = np.nonzero(np.triu(np.ones((NUM_BEAM, MAX_CONS, MAX_CONS),
+                                                           dtype=bool)))
+    gram_x = MAX_CONS * upper_b + upper_l
+    gram_y = MAX_CONS * upper_b + upper_k
+    num_rhs = MAX_CONS * NUM_BEAM
+    rhs_beam = np.arange(num_rhs) // MAX_CONS
     q_rcp = [fp.ZERO] * N
-    gram = [[[ZERO_C] * MAX_CONS for _ in range(MAX_CONS)] for _ in range(NUM_BEAM)]
     pivot_fault = -1
     for j in range(N):
-        a = {p: lower(v, p, j) for p in range(j + 1, N)}
-        z = list(b_rhs[j])
-        if not good(d[j]) and pivot_fault < 0:
-            pivot_fault = j
-        root = shared.real(fp.rsqrt(d[j]))
-        q_rcp[j] = shared.real(fp.mul(root, root))
-        qc = real(q_rcp[j])
-        n = {p: shared.cplx(cms(ZERO_C, a[p], qc)) for p in a}
-        zq = [beam_nf[c // MAX_CONS].cplx(cms(ZERO_C, z[c], qc)) for c in range(2 * MAX_CONS)]
+        # column j below the diagonal, A[p][j] = conj(v[j][p - j]) or v[p][j - p + 64]
+        rows = np.arange(j + 1, N)
+        count = len(rows)
+        near = rows - j <= STORED_DIST
+        near_dist = np.minimum(rows - j, STORED_DIST)
+        far_dist = np.clip(j - rows + N, 0, STORED_DIST)
+        a_re = np.where(near, v_re[j, near_dist], v_re[rows, far_dist])
+        a_im = np.where(near, v_im[j, near_dist] ^ fp.SIGN, v_im[rows, far_dist])
+        z_re = rhs_re[j].copy()
+        z_im = rhs_im[j].copy()
 
-        for t in range(j + 1, N):
-            for s in stored_distances(t):
-                q = (t + s) % N
-                if q <= j:
-                    continue
-                v[t][s] = shared.cplx(cmsc(v[t][s], n[t], neg(a[q])))
-        for p in range(j + 1, N):
-            d[p] = shared.real(cmsc(real(d[p]), n[p], neg(a[p]))[0])
-            for c in range(2 * MAX_CONS):
-                b_rhs[p][c] = beam_nf[c // MAX_CONS].cplx(cms(b_rhs[p][c], n[p], neg(z[c])))
+        pivot = int(d[j])
+        if not good(pivot) and pivot_fault < 0:
+            pivot_fault = j
+        root = shared.real(fp.rsqrt(pivot))
+        q_rcp[j] = shared.real(fp.mul(root, root))
+
+        # n = a q and zq = z q
+        size = count + num_rhs
+        scaled_re, scaled_im = fp.cmsub_array(
+            (np.zeros(size, dtype=np.int64), np.zeros(size, dtype=np.int64)),
+            (np.concatenate([a_re, z_re]), np.concatenate([a_im, z_im])),
+            (np.full(size, q_rcp[j], dtype=np.int64), np.zeros(size, dtype=np.int64)))
+        n_re, n_im = shared.arrays(scaled_re[:count], scaled_im[:count])
+        zq_re = scaled_re[count:]
+        zq_im = scaled_im[count:]
         for b in range(NUM_BEAM):
-            for k in range(MAX_CONS):
-                for l in range(k, MAX_CONS):
-                    gram[b][k][l] = beam_nf[b].cplx(
-                        cmsc(gram[b][k][l], zq[MAX_CONS * b + l], z[MAX_CONS * b + k]))
+            beam_nf[b].arrays(zq_re[rhs_beam == b], zq_im[rhs_beam == b])
+
+        # trailing stored entries, diagonal, right-hand sides and Gram matrices
+        sel = (STORED_ROW > j) & (STORED_COL > j)
+        t = STORED_ROW[sel]
+        s = STORED_DIST_INDEX[sel]
+        q = STORED_COL[sel] - j - 1
+        rhs_x = np.repeat(np.arange(count), num_rhs)
+        rhs_y = np.tile(np.arange(num_rhs), count)
+        parts = [
+            # (acc, x, y, conj)
+            ((v_re[t, s], v_im[t, s]), (n_re[t - j - 1], n_im[t - j - 1]),
+             (a_re[q] ^ fp.SIGN, a_im[q] ^ fp.SIGN), True),
+            ((d[rows], np.zeros(count, dtype=np.int64)), (n_re, n_im),
+             (a_re ^ fp.SIGN, a_im ^ fp.SIGN), True),
+            ((rhs_re[rows].ravel(), rhs_im[rows].ravel()), (n_re[rhs_x], n_im[rhs_x]),
+             (z_re[rhs_y] ^ fp.SIGN, z_im[rhs_y] ^ fp.SIGN), False),
+            ((gram_re[upper_b, upper_k, upper_l], gram_im[upper_b, upper_k, upper_l]),
+             (zq_re[gram_x], zq_im[gram_x]), (z_re[gram_y], z_im[gram_y]), True),
+        ]
+        conj = np.concatenate([np.full(len(p[0][0]), p[3]) for p in parts])
+        new_re, new_im = fp.cmsub_array(
+            *[(np.concatenate([p[i][0] for p in parts]), np.concatenate([p[i][1] for p in parts]))
+              for i in range(3)], conj_y=conj)
+        ends = np.cumsum([len(p[0][0]) for p in parts])
+        v_new, d_new, rhs_new, gram_new = zip(np.split(new_re, ends[:-1]),
+                                              np.split(new_im, ends[:-1]))
+
+        v_re[t, s], v_im[t, s] = shared.arrays(*v_new)
+        d[rows] = shared.arrays(d_new[0])[0]
+        rhs_new = (rhs_new[0].reshape(count, num_rhs), rhs_new[1].reshape(count, num_rhs))
+        for b in range(NUM_BEAM):
+            beam_nf[b].arrays(rhs_new[0][:, rhs_beam == b], rhs_new[1][:, rhs_beam == b])
+            beam_nf[b].arrays(gram_new[0][upper_b == b], gram_new[1][upper_b == b])
+        rhs_re[rows], rhs_im[rows] = rhs_new
+        gram_re[upper_b, upper_k, upper_l], gram_im[upper_b, upper_k, upper_l] = gram_new
+
+    gram = [[list(zip(re, im)) for re, im in zip(gram_re[b].tolist(), gram_im[b].tolist())]
+            for b in range(NUM_BEAM)]
 
     shared_fault = pivot_fault >= 0 or shared.hit
     results = []
@@ -193,7 +262,8 @@ def solve(r_re, r_im, loading, configs, taking_part):
         if shared_fault:
             results.append(fallback(cfg, CAUSE_SHARED))
             continue
-        results.append(beam_solve(b, cfg, gram[b], f_vec[b], b_rhs, q_rcp, v, beam_nf[b]))
+        results.append(beam_solve(b, cfg, gram[b], f_vec[b], (rhs_re, rhs_im), q_rcp,
+                                  (v_re, v_im), beam_nf[b]))
     return SolveResult(shared_fault=shared_fault, pivot=max(pivot_fault, 0),
                        nonfinite=shared.hit, beams=results)
 
@@ -203,7 +273,7 @@ def fallback(cfg, cause):
                       exponent=cfg.quiescent_exp, shift=cfg.shift, ttd=cfg.ttd)
 
 
-def beam_solve(b, cfg, gram, f_vec, b_rhs, q_rcp, v, nf):
+def beam_solve(b, cfg, gram, f_vec, rhs, q_rcp, v, nf):
     big_k = cfg.num_cons
 
     # Padded Gram matrix, lower triangle
@@ -236,22 +306,32 @@ def beam_solve(b, cfg, gram, f_vec, b_rhs, q_rcp, v, nf):
             s = nf.cplx(cmsc(s, g[l], h[l][k]))
         g[k] = nf.cplx((fp.mul(p_rcp[k], s[0]), fp.mul(p_rcp[k], s[1])))
 
-    # T = Z g, then L'^H w = D^-1 T
+    # T = Z g, then L'^H w = D^-1 T, each step elementwise over the rows
+    rhs_re, rhs_im = rhs
+    v_re, v_im = v
     col = MAX_CONS * b
-    t_vec = []
-    for p in range(N):
-        acc = ZERO_C
-        for k in range(MAX_CONS):
-            acc = nf.cplx(cms(acc, b_rhs[p][col + k], neg(g[k])))
-        t_vec.append(acc)
+    t_re = np.zeros(N, dtype=np.int64)
+    t_im = np.zeros(N, dtype=np.int64)
+    for k in range(MAX_CONS):
+        g_re = np.full(N, g[k][0] ^ fp.SIGN, dtype=np.int64)
+        g_im = np.full(N, g[k][1] ^ fp.SIGN, dtype=np.int64)
+        t_re, t_im = nf.arrays(*fp.cmsub_array((t_re, t_im), (rhs_re[:, col + k],
+                                                               rhs_im[:, col + k]), (g_re, g_im)))
     w = [ZERO_C] * N
-    for i in range(N - 1, -1, -1):
-        w[i] = nf.cplx((fp.mul(q_rcp[i], t_vec[i][0]), fp.mul(q_rcp[i], t_vec[i][1])))
-        for p in range(i):
-            if i - p <= STORED_DIST:
-                t_vec[p] = nf.cplx(cms(t_vec[p], w[i], v[p][i - p]))
-            else:
-                t_vec[p] = nf.cplx(cmsc(t_vec[p], w[i], v[i][p - i + N]))
+    for i in range(N - 1, 0, -1):
+        w[i] = nf.cplx((fp.mul(q_rcp[i], int(t_re[i])), fp.mul(q_rcp[i], int(t_im[i]))))
+        # rows within the stored distance take v[p][i - p], the others conj(v[i][p - i + 64])
+        rows = np.arange(i)
+        far = i - rows > STORED_DIST
+        far_dist = np.clip(rows - i + N, 0, STORED_DIST)
+        near_dist = np.minimum(i - rows, STORED_DIST)
+        y_re = np.where(far, v_re[i, far_dist], v_re[rows, near_dist])
+        y_im = np.where(far, v_im[i, far_dist], v_im[rows, near_dist])
+        t_re[:i], t_im[:i] = nf.arrays(*fp.cmsub_array(
+            (t_re[:i], t_im[:i]), (np.full(i, w[i][0], dtype=np.int64),
+                                   np.full(i, w[i][1], dtype=np.int64)),
+            (y_re, y_im), conj_y=far))
+    w[0] = nf.cplx((fp.mul(q_rcp[0], int(t_re[0])), fp.mul(q_rcp[0], int(t_im[0]))))
 
     # Normalization
     exps = [fp.fields(part)[1] for wi in w for part in wi if not fp.is_zero(part)]
