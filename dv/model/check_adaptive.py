@@ -2,6 +2,7 @@
 """Check port logs of adaptive tests against the solver model and the LCMV reference."""
 
 import argparse
+import bisect
 import copy
 import os
 import sys
@@ -763,6 +764,8 @@ class Checker:
             return
         # bank tag of every sample from the expected swaps, bank 0 first
         flip_at = sorted(((f["position"], f) for f in beam.flips), key=lambda item: item[0])
+        flip_positions = [fpos for fpos, _ in flip_at]
+        known = [flip["content"].known() for _, flip in flip_at]
         compared = 0
         mismatches = 0
         segments = {}
@@ -772,10 +775,10 @@ class Checker:
                 p = position + lane
                 bank = 0
                 content = None
-                for fpos, flip in flip_at:
-                    if fpos <= p:
-                        bank = flip["bank"]
-                        content = flip["content"]
+                last = bisect.bisect_right(flip_positions, p) - 1
+                if last >= 0:
+                    bank = flip_at[last][1]["bank"]
+                    content = flip_at[last][1]["content"]
                 seen_bank = tuser >> (2 * lane + 1) & 1
                 if seen_bank != bank:
                     mismatches += 1
@@ -783,7 +786,7 @@ class Checker:
                         self.check(False, f"beam {b} position {p} (output cycle {out_cycle}): "
                                    f"bank {seen_bank}, expected {bank}")
                     continue
-                if content is not None and content.known():
+                if content is not None and known[last]:
                     segments.setdefault(id(content), (content, []))[1].append(
                         (p, lane, out_cycle, tdata, tuser))
         for content, samples in segments.values():

@@ -1,6 +1,7 @@
 import dataclasses
 import os
 import re
+from functools import lru_cache
 
 import numpy as np
 
@@ -138,20 +139,47 @@ def model_covariances(scn, setup, ttd):
     """Signal and interference-plus-noise covariance of the taps a beam combines.
 
     The desired signal is a flat band from the look direction with the noise
-    power, so SINR values read as array gain over a 0 dB element SNR.
+    power, so SINR values read as array gain over a 0 dB element SNR. The
+    matrices are kept for later solves, and callers must not modify them.
     """
-    bins, freqs = band_frequencies(scn.length)
-    live = np.ones(cov.NUM_DOF)
-    if scn.dead_element >= 0:
-        live[cov.NUM_TAP * scn.dead_element:cov.NUM_TAP * (scn.dead_element + 1)] = 0
-    mask = np.outer(live, live)
-    r_in = np.eye(cov.NUM_DOF) * (scn.noise_power + QUANT_POWER) * live
-    for src in scn.interferers:
-        d = space_time_vectors(src.theta, src.phi, freqs, ttd)
-        r_in = r_in + (src.power / len(bins)) * (d @ d.conj().T) * mask
-    d = space_time_vectors(setup.theta, setup.phi, freqs, ttd)
-    r_s = (scn.noise_power / len(bins)) * (d @ d.conj().T) * mask
+    ttd = tuple(np.broadcast_to(np.asarray(ttd, dtype=float), (cov.NUM_ELEM,)).tolist())
+    interferers = tuple((src.theta, src.phi, src.power) for src in scn.interferers)
+    r_in = interference_covariance(scn.length, scn.noise_power, scn.dead_element, interferers,
+                                   ttd)
+    r_s = signal_covariance(scn.length, scn.noise_power, scn.dead_element, setup.theta,
+                            setup.phi, ttd)
     return r_s, r_in
+
+
+def live_taps(dead_element):
+    live = np.ones(cov.NUM_DOF)
+    if dead_element >= 0:
+        live[cov.NUM_TAP * dead_element:cov.NUM_TAP * (dead_element + 1)] = 0
+    return live
+
+
+@lru_cache(maxsize=16)
+def interference_covariance(length, noise_power, dead_element, interferers, ttd):
+    _, freqs = band_frequencies(length)
+    live = live_taps(dead_element)
+    mask = np.outer(live, live)
+    r_in = np.eye(cov.NUM_DOF) * (noise_power + QUANT_POWER) * live
+    for theta, phi, power in interferers:
+        d = space_time_vectors(theta, phi, freqs, ttd)
+        r_in = r_in + (power / len(freqs)) * (d @ d.conj().T) * mask
+    r_in.flags.writeable = False
+    return r_in
+
+
+@lru_cache(maxsize=16)
+def signal_covariance(length, noise_power, dead_element, theta, phi, ttd):
+    _, freqs = band_frequencies(length)
+    live = live_taps(dead_element)
+    mask = np.outer(live, live)
+    d = space_time_vectors(theta, phi, freqs, ttd)
+    r_s = (noise_power / len(freqs)) * (d @ d.conj().T) * mask
+    r_s.flags.writeable = False
+    return r_s
 
 
 # CONSTRAINTS AND QUIESCENT SET
