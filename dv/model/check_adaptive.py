@@ -12,7 +12,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
-from ayb_model.stream import StreamModel, parse_log, rne, s16, sat16  # noqa: E402
+from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, StreamModel, decode, is_ram,  # noqa: E402
+                              is_shadow, parse_log, rne, s16, sat16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -181,6 +182,7 @@ class Checker:
         self.failed = 0
         self.misses = []
         self.figures = []
+        self.wait_range = (1 << 30, 0)
         self.solve_cycles = self.find_solve_cycles()
         self.solves_all = []
         self.cycles_by_set = {}
@@ -253,6 +255,34 @@ class Checker:
             and not self.solve_in_flight(cycle)
 
     # APB
+    def apb_timing(self, cycle, access, release):
+        """Cycle in which an access is taken, against the bounds of its class.
+
+        The streaming model predicts the exact cycle. Here a refused access and
+        a register access must be taken in their first access cycle, a shadow
+        write within its hold and a constraint RAM access after the clear.
+        """
+        first = access["first"]
+        waits = access["done"] - first
+        kind, _, offset = decode(access["addr"])
+        beam = kind == "beam"
+        earliest = latest = first
+        if not access["err"] and beam and is_ram(offset):
+            earliest = max(first, release + RAM_CLEAR)
+            limit = WAITS_MAX["ram_write"] - 1 if access["write"] else WAITS_MAX["ram_read"] - 2
+            latest = max(earliest, first + limit)
+        elif not access["err"] and beam and is_shadow(offset) and access["write"] \
+                and access["strb"]:
+            latest = first + WAITS_MAX["shadow"] - 1
+        self.figure_wait(waits)
+        self.check(earliest <= cycle <= latest,
+                   f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
+                   f"(first access cycle {first}, pslverr {access['err']}) taken in cycle "
+                   f"{cycle} after {waits} wait states, expected in cycles {earliest} to {latest}")
+
+    def figure_wait(self, waits):
+        self.wait_range = (min(self.wait_range[0], waits), max(self.wait_range[1], waits))
+
     def apb(self, cycle, access):
         addr = access["addr"] & 0xFFFC
         if not access["write"]:
@@ -650,6 +680,7 @@ class Checker:
         in_reset = StreamModel(log).reset_cycles()
         self.reset_state()
         was_reset = True
+        release = 0
         epochs = []
         for cycle in range(log.end + 1):
             if in_reset[cycle]:
@@ -658,9 +689,12 @@ class Checker:
                     self.reset_state()
                 was_reset = True
                 continue
+            if was_reset:
+                release = cycle
             was_reset = False
-            if cycle in log.apb:
-                self.apb(cycle, log.apb[cycle])
+            if cycle in log.taken:
+                self.apb_timing(cycle, log.taken[cycle], release)
+                self.apb(cycle, log.taken[cycle])
             self.cycle_events(cycle)
             if cycle in log.lanes and log.lanes[cycle][0] == 0xFFFF:
                 self.take_beat(cycle, log.lanes[cycle][1])
@@ -935,6 +969,8 @@ def check(path, verbose):
     if scn is None:
         checker.check(False, f"test {log.test} has no adaptive scenario")
     checker.run_log()
+    if checker.wait_range[1]:
+        checker.figure(f"apb wait states {checker.wait_range[0]} to {checker.wait_range[1]}")
     status = "PASS" if checker.failed == 0 and checker.passed > 0 else "FAIL"
     print(f"{status} {log.test} seed {log.seed}: {checker.passed} passed, {checker.failed} failed")
     if checker.passed == 0:

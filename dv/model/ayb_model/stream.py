@@ -12,6 +12,10 @@ HALF_RANGE = 1 << 47
 EVENT_WINDOW = 24  # clocks from a port event to its sticky status bit
 SWAP_WINDOW = 3  # clocks around a swap in which bank state reads are open
 SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
+HOLD_FROM = 2  # first cycle after the swap beat in which the shadow is held
+RAM_CLEAR = 256  # cycles out of reset in which the constraint RAMs are cleared
+COPY_MAX = 520  # a commit copy (after a clear) ends this many cycles after the commit
+WAITS_MAX = {"shadow": 13, "ram_write": 257, "ram_read": 515}
 COMMIT_WINDOW = 450  # a commit may keep COMMIT_BUSY this long
 COMMIT_COPY_MIN = 250  # an idle commit copies for 257 cycles, so it is still busy this long
 
@@ -81,7 +85,7 @@ COVER_POINTS = (
     "reset_in_traffic", "access_first_cycle", "beat_first_cycle", "shadow_write_going_live",
     "shadow_write_held", "shadow_write_refused", "arm_refused", "arm_cancel", "commit_refused",
     "commit_accepted", "enable_mid_stream", "partial_strobe", "unprivileged_write",
-    "status_clear", "clear_in_event_clock",
+    "status_clear", "clear_in_event_clock", "ram_access_held",
 )
 
 
@@ -120,6 +124,43 @@ def strobe_mask(strb):
     return mask
 
 
+# ADDRESS CLASSES
+def decode(addr):
+    """Return (kind, beam or element, offset) for a word address."""
+    addr &= 0xFFFC
+    if addr < 0x40:
+        return "global", None, addr
+    if ELEM_BASE <= addr < ELEM_BASE + NUM_ELEM * ELEM_STRIDE:
+        return "elem", (addr - ELEM_BASE) // ELEM_STRIDE, (addr - ELEM_BASE) % ELEM_STRIDE
+    if BEAM_BASE <= addr < BEAM_BASE * 3:
+        beam = addr // BEAM_BASE - 1
+        offset = addr % BEAM_BASE
+        mapped = (offset <= 0x018 or 0x020 <= offset <= 0x028 or 0x030 <= offset <= 0x040
+                  or 0x050 <= offset <= 0x05C or 0x100 <= offset <= 0x7FC)
+        if mapped:
+            return "beam", beam, offset
+    return None, None, addr
+
+
+def is_ram(offset):
+    return offset >= B_CFG_QW
+
+
+def is_shadow(offset):
+    return offset in (B_SHADOW_SCALE, B_SHADOW_TTD_LO, B_SHADOW_TTD_HI) or \
+        B_SHADOW_W <= offset < B_LIVE_W
+
+
+def read_lag(addr):
+    """Cycles from the cycle a read is taken to its completing cycle."""
+    kind, _, offset = decode(addr)
+    if kind == "global":
+        return 2 if offset in (REG_COUNTER_LO, REG_COUNTER_HI) else 1
+    if kind == "beam":
+        return 1 if offset in (B_CTRL, B_STATUS) else 2
+    return 1
+
+
 # LOG
 class Log:
     def __init__(self):
@@ -127,7 +168,8 @@ class Log:
         self.seed = 0
         self.rst = {}
         self.lanes = {}
-        self.apb = {}
+        self.apb = {}  # completing cycle -> access
+        self.taken = {}  # cycle the access is taken -> access
         self.outs = ({}, {})
         self.measured = []
         self.errors = []
@@ -179,6 +221,17 @@ def parse_log(path):
                 log.errors.append(f"line {number}: cannot parse '{line.strip()}'")
     if log.end is None:
         log.errors.append("log has no end record (run did not finish)")
+
+    # An access is taken one cycle before it completes, a read of the weight bank
+    # or of the configuration store two cycles before.
+    for cycle, access in log.apb.items():
+        access["done"] = cycle
+        access["first"] = access["setup"] + 1
+        lag = read_lag(access["addr"]) if not access["write"] else 1
+        access["taken"] = cycle - lag
+        if access["taken"] in log.taken:
+            log.errors.append(f"two APB accesses taken in cycle {access['taken']}")
+        log.taken[access["taken"]] = access
     return log
 
 
@@ -326,6 +379,7 @@ class StreamModel:
         self.raw = [[] for _ in range(NUM_ELEM)]
         self.aligned = [[] for _ in range(NUM_ELEM)]
         self.flight = []
+        self.release_cycle = 0
 
     # RESULTS
     def check(self, ok, case):
@@ -469,20 +523,7 @@ class StreamModel:
 
     # REGISTERS
     def decode(self, addr):
-        """Return (kind, beam or element, offset) for a word address."""
-        addr &= 0xFFFC
-        if addr < 0x40:
-            return "global", None, addr
-        if ELEM_BASE <= addr < ELEM_BASE + NUM_ELEM * ELEM_STRIDE:
-            return "elem", (addr - ELEM_BASE) // ELEM_STRIDE, (addr - ELEM_BASE) % ELEM_STRIDE
-        if BEAM_BASE <= addr < BEAM_BASE * 3:
-            beam = addr // BEAM_BASE - 1
-            offset = addr % BEAM_BASE
-            mapped = (offset <= 0x018 or 0x020 <= offset <= 0x028 or 0x030 <= offset <= 0x040
-                      or 0x050 <= offset <= 0x05C or 0x100 <= offset <= 0x7FC)
-            if mapped:
-                return "beam", beam, offset
-        return None, None, addr
+        return decode(addr)
 
     def swap_near(self, beam, cycle):
         return any(cycle - SWAP_WINDOW <= c <= cycle for c in beam.swaps[-4:])
@@ -744,7 +785,7 @@ class StreamModel:
             if beam.swaps and beam.swaps[-1] + SHADOW_HOLD == cycle:
                 self.cover["shadow_write_held"] += 1
             early = [c for c in beam.swaps[-4:] if c + 2 <= cycle < c + SHADOW_HOLD]
-            self.check(not early, f"beam {b} shadow write at 0x{addr:04x} completed in cycle "
+            self.check(not early, f"beam {b} shadow write at 0x{addr:04x} taken in cycle "
                        f"{cycle}, before cycle {early[0] + SHADOW_HOLD if early else 0} "
                        f"(swap beat in cycle {early[0] if early else 0})")
             bank = beam.banks[self.shadow_target(beam, cycle)]
@@ -827,32 +868,91 @@ class StreamModel:
                     beam.committed = beam.pending.copy()
                 beam.commit_cycle = None
 
-    def apb(self, cycle, access):
-        addr = access["addr"]
-        self.figure("apb_wait", cycle - access["setup"] - 1)
+    # APB TIMING
+    def shadow_held(self, beam, cycle):
+        return any(s + HOLD_FROM <= cycle < s + SHADOW_HOLD for s in beam.swaps[-4:])
+
+    def taken_range(self, access, err, err_open):
+        """First and last cycle in which the access may be taken, and its class."""
+        first = access["first"]
+        kind, unit, offset = decode(access["addr"])
+        beam = self.beams[unit] if kind == "beam" else None
+        clear_end = self.release_cycle + RAM_CLEAR
+        if access["write"]:
+            if err and not err_open:
+                return first, first, "register"
+            if beam is not None and is_shadow(offset) and access["strb"]:
+                taken = first
+                while self.shadow_held(beam, taken):
+                    taken += 1
+                return taken, taken, "shadow"
+            if beam is not None and is_ram(offset):
+                taken = max(first, clear_end)
+                return (first if err_open else taken), taken, "ram_write"
+            return first, first, "register"
+        if beam is not None and is_ram(offset):
+            taken = max(first, clear_end)
+            last = taken
+            if beam.commit_cycle is not None:
+                # a commit copy may hold the RAM, and its start is not modelled
+                # once the engine has run
+                if beam.commit_idle and not self.engine_used:
+                    last = max(taken, beam.commit_cycle + COPY_MAX + 1)
+                else:
+                    last = first + WAITS_MAX["ram_read"] - 2
+            return taken, last, "ram_read"
+        return first, first, "register"
+
+    def check_timing(self, cycle, access, err, err_open):
+        first_ok, last_ok, kind = self.taken_range(access, err, err_open)
+        lag = access["done"] - cycle
+        waits = access["done"] - access["first"]
+        if kind == "register" and not access["write"]:
+            kind = "read" if lag == 2 else "register"
+        self.figure(f"apb_wait_{kind}", waits)
+        where = "at once" if first_ok == last_ok == access["first"] else \
+            f"in cycle {first_ok}" if first_ok == last_ok else f"in cycles {first_ok} to {last_ok}"
+        self.check(first_ok <= cycle <= last_ok and waits <= WAITS_MAX.get(kind, 2),
+                   f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
+                   f"(first access cycle {access['first']}) taken in cycle {cycle} and completed "
+                   f"in cycle {access['done']} after {waits} wait states, expected to be taken "
+                   f"{where} and to complete {lag} cycle{'s' if lag > 1 else ''} later")
+        if kind in ("ram_write", "ram_read") and first_ok > access["first"]:
+            self.cover["ram_access_held"] += 1
+
+    def check_irq(self, cycle, access):
         irq_value, irq_open = self.int_expect(cycle)
         irq_expect = int(bool(irq_value & self.int_enable))
         irq_open = bool(irq_open & self.int_enable & ~irq_value) and not irq_expect
         self.check(irq_open or access["irq"] == irq_expect,
                    f"irq in cycle {cycle}: expected {irq_expect}, seen {access['irq']}")
+
+    def apb(self, cycle, access):
+        """Apply an access in the cycle it is taken."""
+        addr = access["addr"]
         if access["write"]:
             err, err_open = self.write(cycle, addr, access["wdata"], access["strb"], access["prot"])
             self.check(err_open or access["err"] == err,
                        f"write 0x{addr:04x} = 0x{access['wdata']:08x} strb {access['strb']:x} "
                        f"prot {access['prot']} in cycle {cycle}: expected pslverr {err}, "
                        f"seen {access['err']}")
+            self.check_timing(cycle, access, err, err_open)
             return
+        self.check_timing(cycle, access, 0, False)
         err, value, open_mask, note = self.read(cycle, addr)
         seen = access["rdata"]
         if note == "counter":
+            # the index of a beat in the cycle before the read is taken
             choices = self.counter_history[-4:]
             match = [d for d, v in enumerate(reversed(choices)) if v & 0xFFFFFFFF == seen]
-            self.check(access["err"] == 0 and bool(match),
-                       f"read COUNTER_LO in cycle {cycle}: expected one of "
-                       f"{[hex(v & 0xFFFFFFFF) for v in choices]}, seen 0x{seen:08x}")
+            wanted = choices[-2] if len(choices) > 1 else choices[-1]
+            self.check(access["err"] == 0 and wanted & 0xFFFFFFFF == seen,
+                       f"read COUNTER_LO taken in cycle {cycle}: expected 0x"
+                       f"{wanted & 0xFFFFFFFF:08x} (counters of the cycles before: "
+                       f"{[hex(v & 0xFFFFFFFF) for v in choices]}), seen 0x{seen:08x}")
             if match:
                 self.figure("counter_read_lag", match[0])
-                self.counter_latch = choices[-1 - match[0]] >> 32
+            self.counter_latch = wanted >> 32
             return
         if open_mask == 0xFFFFFFFF and note:
             self.unchecked += 1
@@ -888,6 +988,8 @@ class StreamModel:
                 was_reset = True
                 if cycle in log.apb:
                     self.check(False, f"APB access completed in cycle {cycle} while in reset")
+                if cycle in log.taken:
+                    self.check(False, f"APB access taken in cycle {cycle} while in reset")
                 if self.flight or pending or any(e[0] + LATENCY >= cycle for b in range(NUM_BEAM)
                                                  for e in expected[b]):
                     self.cover["reset_in_traffic"] += 1
@@ -899,14 +1001,17 @@ class StreamModel:
                 continue
             if was_reset:
                 self.figure("reset_release", cycle)
+                self.release_cycle = cycle
                 was_reset = False
-                if cycle in log.apb:
+                if cycle in log.taken and log.taken[cycle]["first"] == cycle:
                     self.cover["access_first_cycle"] += 1
                 if log.lanes.get(cycle, (0, 0))[0] == 0xFFFF:
                     self.cover["beat_first_cycle"] += 1
             self.counter_history.append(self.counter)
             if cycle in log.apb:
-                self.apb(cycle, log.apb[cycle])
+                self.check_irq(cycle, log.apb[cycle])
+            if cycle in log.taken:
+                self.apb(cycle, log.taken[cycle])
             for beat in pending:
                 self.form(beat)
                 for b in range(NUM_BEAM):
@@ -966,8 +1071,9 @@ class StreamModel:
     def summary(self):
         lines = []
         for key, values in self.figures.items():
-            if key == "apb_wait":
-                lines.append(f"apb wait states: max {max(values)}, accesses {len(values)}")
+            if key.startswith("apb_wait_"):
+                lines.append(f"apb wait states, {key[9:].replace('_', ' ')}: {min(values)} to "
+                             f"{max(values)}, accesses {len(values)}")
             elif key == "counter_read_lag":
                 lines.append(f"counter read lag (clocks): {sorted(set(values))}")
             elif key == "reset_release":
