@@ -124,14 +124,16 @@ task automatic adapt_setup(string name, string variant, logic [1:0] adaptive, in
 endtask
 
 // ENGINE
-// The window starts at the beat on the ports in the completing cycle.
+// The window starts at the beat on the ports in the cycle the write is taken,
+// one cycle before it completes.
 task automatic adapt_start(bit run);
   wr(AYB_REG_ENGINE_CTRL, run ? 32'h1 : 32'h2);
-  adapt_start_index = (last_index - 2 * longint'(last_beat_cycle - apb_done_cycle)) &
+  adapt_start_index = (last_index - 2 * longint'(last_beat_cycle - (apb_done_cycle - 1))) &
       64'hFFFF_FFFF_FFFF;
-  measure($sformatf(
-          "window start requested in cycle %0d, start index %0d", apb_done_cycle, adapt_start_index
-          ));
+  measure(
+      $sformatf(
+      "window start requested in cycle %0d, start index %0d", apb_done_cycle - 1, adapt_start_index
+      ));
 endtask
 
 function automatic longint unsigned adapt_end_index(int window, int interval);

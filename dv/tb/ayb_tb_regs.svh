@@ -6,6 +6,10 @@ localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
 localparam int REG_POLL_GAP = 32;
+localparam int REG_WAITS = 1;  // register write, register read, refused access
+localparam int REG_READ_WAITS = 2;  // read of the weight bank or the configuration store
+localparam int REG_RAM_WRITE_WAITS = 257;
+localparam int REG_RAM_READ_WAITS = 515;
 localparam logic [31:0] REG_INT_ALL = 32'h001F_FFFF;
 
 int reg_checks = 0;
@@ -178,9 +182,11 @@ task automatic reg_engine_config(int beam, bit zero_constraint);
 endtask
 
 // write SINGLE and return the beat count of the window's start beat
+// The write is taken one cycle before it completes. The count assumes a beat in
+// every cycle, which holds while these tests stream without gaps.
 task automatic reg_single(output longint unsigned start);
   wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
-  start = (last_beat_cycle == apb_done_cycle) ? reg_beats : reg_beats + 1;
+  start = reg_beats - longint'(last_beat_cycle - (apb_done_cycle - 1));
 endtask
 
 task automatic reg_wait_beats(longint unsigned count);
@@ -457,8 +463,10 @@ task automatic test_regs_refuse();
     if (addresses[n] == AYB_REG_COUNTER_LO) data = data & 32'hFFFF_FFFE;
     reg_xfer(1'b1, addresses[n], data, (n % 3 == 0) ? 4'h0 : 4'hF, prot, data, err, waits);
     reg_expect(err, $sformatf("unprivileged write to 0x%04h accepted", addresses[n]));
-    reg_expect(waits == 0, $sformatf(
-               "unprivileged write to 0x%04h took %0d wait states", addresses[n], waits));
+    reg_expect(
+        waits == REG_WAITS, $sformatf(
+        "unprivileged write to 0x%04h took %0d wait states, not %0d", addresses[n], waits, REG_WAITS
+        ));
   end
   foreach (addresses[n]) rd_only(addresses[n], 3'(rng.range(0, 7)));
 
@@ -578,14 +586,13 @@ task automatic test_regs_refuse();
 endtask
 
 // WAIT STATES AND LIVE READ-BACK
-task automatic reg_measure_waits(string what, logic [15:0] addr, bit write, bit expect_ram);
+task automatic reg_measure_waits(string what, logic [15:0] addr, bit write, int least, int most);
   logic [31:0] data;
   bit err;
   int waits;
   reg_xfer(write, addr, rng.bits32(), write ? 4'hF : 4'h0, 3'b001, data, err, waits);
-  if (expect_ram)
-    reg_expect(waits >= 1 && waits <= 400, $sformatf("%s: %0d wait states", what, waits));
-  else reg_expect(waits == 0, $sformatf("%s: %0d wait states on a register", what, waits));
+  reg_expect(waits >= least && waits <= most, $sformatf(
+             "%s: %0d wait states, expected %0d to %0d", what, waits, least, most));
   measure($sformatf("%s: %0d wait states", what, waits));
 endtask
 
@@ -601,18 +608,30 @@ task automatic test_regs_live();
 
   // right after reset the constraint RAMs are being cleared
   reg_measure_waits("CFG_C read just after reset", beam_addr(0, AYB_BEAM_CFG_C + 16'h10), 1'b0,
-                    1'b1);
-  reg_measure_waits("CFG_QW write just after reset", beam_addr(1, AYB_BEAM_CFG_QW), 1'b1, 1'b1);
+                    REG_READ_WAITS, REG_RAM_READ_WAITS);
+  reg_measure_waits("CFG_QW write just after reset", beam_addr(1, AYB_BEAM_CFG_QW), 1'b1, REG_WAITS,
+                    REG_RAM_WRITE_WAITS);
   tick(300);
-  reg_measure_waits("CFG_C read, idle", beam_addr(0, AYB_BEAM_CFG_C + 16'h14), 1'b0, 1'b1);
-  reg_measure_waits("CFG_C write, idle", beam_addr(1, AYB_BEAM_CFG_C + 16'h314), 1'b1, 1'b1);
-  reg_measure_waits("CFG_QW read, idle", beam_addr(0, AYB_BEAM_CFG_QW + 16'h4), 1'b0, 1'b1);
-  reg_measure_waits("CFG_QW write, idle", beam_addr(1, AYB_BEAM_CFG_QW + 16'h8), 1'b1, 1'b1);
-  reg_measure_waits("CFG_F write", beam_addr(1, AYB_BEAM_CFG_F), 1'b1, 1'b0);
-  reg_measure_waits("SHADOW_W write", beam_addr(0, AYB_BEAM_SHADOW_W + 16'h8), 1'b1, 1'b0);
-  reg_measure_waits("LIVE_W read", beam_addr(1, AYB_BEAM_LIVE_W + 16'h8), 1'b0, 1'b0);
-  reg_measure_waits("CAL write", elem_addr(9, AYB_ELEM_CAL), 1'b1, 1'b0);
-  reg_measure_waits("INT_STATUS read", AYB_REG_INT_STATUS, 1'b0, 1'b0);
+  reg_measure_waits("CFG_C read, idle", beam_addr(0, AYB_BEAM_CFG_C + 16'h14), 1'b0, REG_READ_WAITS,
+                    REG_READ_WAITS);
+  reg_measure_waits("CFG_C write, idle", beam_addr(1, AYB_BEAM_CFG_C + 16'h314), 1'b1, REG_WAITS,
+                    REG_WAITS);
+  reg_measure_waits("CFG_QW read, idle", beam_addr(0, AYB_BEAM_CFG_QW + 16'h4), 1'b0,
+                    REG_READ_WAITS, REG_READ_WAITS);
+  reg_measure_waits("CFG_QW write, idle", beam_addr(1, AYB_BEAM_CFG_QW + 16'h8), 1'b1, REG_WAITS,
+                    REG_WAITS);
+  reg_measure_waits("CFG_F write", beam_addr(1, AYB_BEAM_CFG_F), 1'b1, REG_WAITS, REG_WAITS);
+  reg_measure_waits("CFG_F read", beam_addr(1, AYB_BEAM_CFG_F), 1'b0, REG_READ_WAITS,
+                    REG_READ_WAITS);
+  reg_measure_waits("SHADOW_W write", beam_addr(0, AYB_BEAM_SHADOW_W + 16'h8), 1'b1, REG_WAITS,
+                    REG_WAITS);
+  reg_measure_waits("LIVE_W read", beam_addr(1, AYB_BEAM_LIVE_W + 16'h8), 1'b0, REG_READ_WAITS,
+                    REG_READ_WAITS);
+  reg_measure_waits("CAL write", elem_addr(9, AYB_ELEM_CAL), 1'b1, REG_WAITS, REG_WAITS);
+  reg_measure_waits("CAL read", elem_addr(9, AYB_ELEM_CAL), 1'b0, REG_WAITS, REG_WAITS);
+  reg_measure_waits("INT_STATUS read", AYB_REG_INT_STATUS, 1'b0, REG_WAITS, REG_WAITS);
+  reg_measure_waits("COUNTER_LO read", AYB_REG_COUNTER_LO, 1'b0, REG_READ_WAITS, REG_READ_WAITS);
+  reg_measure_waits("BEAM_STATUS read", beam_addr(0, AYB_BEAM_STATUS), 1'b0, REG_WAITS, REG_WAITS);
 
   // the other beam's RAM during a commit copy
   wr(beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
@@ -625,8 +644,8 @@ task automatic test_regs_live();
   most = 0;
   wr(beam_addr(1, AYB_BEAM_CFG_COMMIT), 32'h1);
   reg_xfer(1'b0, beam_addr(1, AYB_BEAM_CFG_C), 32'h0, 4'h0, 3'b001, data, err, waits);
-  reg_expect(waits >= 1 && waits <= 400, $sformatf("CFG_C read during its commit copy: %0d", waits
-             ));
+  reg_expect(waits >= REG_READ_WAITS && waits <= REG_RAM_READ_WAITS, $sformatf(
+             "CFG_C read during its commit copy: %0d wait states", waits));
   measure($sformatf("CFG_C read of the beam in its commit copy: %0d wait states", waits));
   reg_wait_commit(0, REG_COMMIT_LIMIT + 100, polls);
   reg_wait_commit(1, REG_COMMIT_LIMIT + 100, polls);
@@ -966,11 +985,11 @@ task automatic reg_release_and_access(int low_cycles, bit traffic_after);
   first = cycle + 1;
   if (traffic_after) stream_on = 1'b1;
   reg_xfer(1'b1, beam_addr(0, AYB_BEAM_CTRL), 32'h1, 4'hF, 3'b001, data, err, waits);
-  reg_expect(!err && apb_done_cycle == first, $sformatf(
+  reg_expect(!err && setup_cycle + 1 == first && apb_done_cycle == first + REG_WAITS, $sformatf(
              "write in the first cycle out of reset: pslverr %0d, completed in cycle %0d, not %0d",
              err,
              apb_done_cycle,
-             first
+             first + REG_WAITS
              ));
   measure($sformatf(
           "first access after reset completes in cycle %0d, lanes valid %04h",
@@ -1106,7 +1125,7 @@ task automatic test_abort_engine();
   // mid-window, with RUN kept high: no further window may start
   wr(AYB_REG_WIN_INTERVAL, AYB_WIN_INTERVAL_MIN);
   wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT);
-  start = (last_beat_cycle == apb_done_cycle) ? reg_beats : reg_beats + 1;
+  start = reg_beats - longint'(last_beat_cycle - (apb_done_cycle - 1));
   enable_beam(1, 1'b0);
   tick(6000);
   reg_write_expect(beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1, 1'b0, "commit during a window");

@@ -425,7 +425,7 @@ task automatic test_reset_traffic();
     rst_n <= 1'b1;
     tick(1);
 
-    // the setup phase sits in the last reset cycle, the access completes in the first
+    // the setup phase sits in the last reset cycle, the first access cycle is the first out of it
     rd_only(AYB_REG_ID);
     rd_only(elem_addr(4, AYB_ELEM_CAL));
     rd_only(beam_addr(0, AYB_BEAM_CTRL));
