@@ -45,9 +45,6 @@ Weaknesses
   testbench's C++ is compiled at -O0.
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
-* Only beam 0 is made adaptive in the register and reset tests. Both beams adapt
-  in the adaptive tests.
-
 * SOLVE_CYCLES differs by one clock between solves with the same participating
   beams (13,230 and 13,231 with both beams, 13,164 and 13,165 with beam 0 alone).
   The specification calls it a constant for a given set of beams, and the checker

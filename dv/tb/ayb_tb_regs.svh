@@ -380,7 +380,7 @@ task automatic test_regs_strobe();
     rd_only(AYB_REG_ENGINE_CTRL);
     rd_only(AYB_REG_ENGINE_STATUS);
   end
-  for (int e = 0; e < AYB_NUM_ELEM; e += 5) begin
+  for (int e = 0; e < AYB_NUM_ELEM; e++) begin
     reg_strobe_sweep(elem_addr(e, AYB_ELEM_CAL));
     reg_strobe_sweep(elem_addr(e, AYB_ELEM_ALIGN));
   end
@@ -391,9 +391,8 @@ task automatic test_regs_strobe();
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_SCALE));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_TTD_LO));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_TTD_HI));
-    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W));
-    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W + 16'h94));
-    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W + 16'hFC));
+    for (int i = 0; i < AYB_NUM_DOF; i++)
+    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W + 16'(4 * i)));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_CFG_K));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_CFG_SCALE));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_CFG_TTD_LO));
@@ -1170,4 +1169,139 @@ task automatic test_abort_engine();
   enable_beam(1, 1'b1);
   tick(100);
   reg_summary();
+endtask
+
+// EVERY STROBE PATTERN ON EVERY WORD OF A RAM WINDOW, BOTH BEAMS
+task automatic test_regs_strobe_ram(logic [15:0] window, int words);
+  for (int b = 0; b < AYB_NUM_BEAM; b++)
+    for (int i = 0; i < words; i++) reg_strobe_sweep(beam_addr(b, window + 16'(4 * i)));
+  reg_read_all(1'b1);
+  reg_summary();
+endtask
+
+// RESET IN MID-SOLVE WITH EITHER OR BOTH BEAMS ADAPTIVE
+// A manual beam streams under the model, an adaptive one starts from a known
+// live bank.
+task automatic reg_engine_setup_beams(logic [1:0] adaptive);
+  source_kind  = SRC_RANDOM;
+  random_bits  = 15;
+  gap_permille = 0;
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    if (!adaptive[b]) begin
+      load_shadow(b, 14, 19, 1'b1);
+      arm(b, 64'h0);
+      enable_beam(b, 1'b1);
+    end
+  end
+  stream_on = 1'b1;
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    if (adaptive[b]) begin
+      reg_load_live(b);
+      reg_engine_config(b, 1'b0);
+      wr(beam_addr(b, AYB_BEAM_CTRL), 32'h1 << AYB_BEAM_ADAPTIVE_BIT);
+    end
+  end
+  wr(AYB_REG_INT_STATUS, REG_INT_ALL);
+endtask
+
+task automatic reg_enable_manual(logic [1:0] adaptive, bit enable);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) if (!adaptive[b]) enable_beam(b, enable);
+endtask
+
+task automatic reg_reset_solve(logic [1:0] adaptive);
+  logic [31:0] data;
+  longint unsigned start;
+  longint seen;
+  string what = $sformatf("adaptive beams %b", adaptive);
+  int weights;
+
+  reg_engine_setup_beams(adaptive);
+  wr(AYB_REG_INT_ENABLE, REG_INT_ALL);
+  reg_single(start);
+  reg_enable_manual(adaptive, 1'b0);
+  reg_wait_window_end(start);
+  reg_enable_manual(adaptive, 1'b1);
+  tick(2500);
+  reg_read(AYB_REG_ENGINE_STATUS, data);
+  reg_expect(data[3:0] != 4'h0, $sformatf("%s: ENGINE_STATUS 0x%08h in the solve", what, data));
+
+  // reset asserted inside an access to an adaptive beam's RAM window
+  fork
+    rd_only(beam_addr(adaptive[1] ? 1 : 0, AYB_BEAM_CFG_C + 16'h24));
+    begin
+      tick(1);
+      #(HALF_PERIOD / 3);
+      rst_n = 1'b0;
+    end
+  join
+  reg_release_and_access(3, 1'b1);
+  tick(30);
+  rd_only(AYB_REG_COUNTER_LO);
+  reg_read_all(1'b1);
+
+  // nothing of the solve may come back: both beams stream bank 0 under the model
+  enable_beam(1, 1'b1);
+  reg_wait_beats(REG_SOLVE_LIMIT + 2000);
+  reg_read_all(1'b0);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  enable_beam(0, 1'b0);
+  enable_beam(1, 1'b0);
+
+  // a clean restart with the same beams
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    if (adaptive[b]) begin
+      reg_engine_config(b, 1'b0);
+      wr(beam_addr(b, AYB_BEAM_CTRL), 32'h1 << AYB_BEAM_ADAPTIVE_BIT);
+    end
+  end
+  wr(AYB_REG_INT_STATUS, REG_INT_ALL);
+  reg_single(start);
+  reg_wait_window_end(start);
+  reg_poll_int(AYB_INT_SOLVE_DONE, REG_SOLVE_LIMIT + 2 * REG_EVENT_DELAY, "solve after reset",
+               seen);
+  reg_check_win_end($sformatf("%s: window after reset", what));
+  reg_read(AYB_REG_SOLVE_STATUS, data);
+  reg_expect(data == 32'h0, $sformatf("%s: SOLVE_STATUS 0x%08h after reset", what, data));
+  reg_read(AYB_REG_SOLVE_CYCLES, data);
+  reg_expect(data > 0 && data <= REG_SOLVE_LIMIT, $sformatf(
+             "%s: SOLVE_CYCLES %0d after reset", what, data));
+  measure($sformatf("%s: SOLVE_CYCLES %0d after the reset", what, data));
+  reg_wait_beats(start + REG_WINDOW_BEATS + AYB_SWAP_OFFSET_MAX / 2 + REG_EVENT_DELAY + 1);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    reg_expect_int(AYB_INT_BEAM0_SWAP + b, adaptive[b], $sformatf("%s: swap of beam %0d", what, b));
+    reg_expect_int(AYB_INT_BEAM0_LATE + b, 1'b0, $sformatf("%s: swap of beam %0d", what, b));
+    reg_read(beam_addr(b, AYB_BEAM_STATUS), data);
+    reg_expect(
+        data[AYB_BEAM_ST_LIVE_BIT] == adaptive[b], $sformatf(
+        "%s: beam %0d BEAM_STATUS.LIVE %0d after the restart", what, b, data[AYB_BEAM_ST_LIVE_BIT]
+        ));
+    if (adaptive[b]) begin
+      // the solver writes the committed shift and TTD with its weights
+      reg_read(beam_addr(b, AYB_BEAM_LIVE_SCALE), data);
+      reg_expect(data[13:8] == 6'd15, $sformatf("%s: beam %0d LIVE_SCALE 0x%08h", what, b, data));
+      reg_read(beam_addr(b, AYB_BEAM_LIVE_TTD_LO), data);
+      reg_expect(data == 32'h3333_3333, $sformatf("%s: beam %0d LIVE_TTD_LO 0x%08h", what, b, data
+                 ));
+      reg_read(beam_addr(b, AYB_BEAM_LIVE_TTD_HI), data);
+      reg_expect(data == 32'h3333_3333, $sformatf("%s: beam %0d LIVE_TTD_HI 0x%08h", what, b, data
+                 ));
+      weights = 0;
+      for (int i = 0; i < AYB_NUM_DOF; i++) begin
+        reg_read(beam_addr(b, AYB_BEAM_LIVE_W + 16'(4 * i)), data);
+        if (data != 32'h0) weights++;
+      end
+      reg_expect(weights > 0, $sformatf("%s: beam %0d solved weights all zero", what, b));
+    end
+  end
+  reg_summary();
+endtask
+
+task automatic test_reset_solve_both();
+  reg_reset_solve(2'b11);
+endtask
+
+task automatic test_reset_solve_beam1();
+  reg_reset_solve(2'b10);
 endtask

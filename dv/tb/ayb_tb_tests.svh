@@ -591,6 +591,10 @@ task automatic run_test(string name);
     "abort_engine": test_abort_engine();
     "round_floor": test_round_floor();
     "scale_strobe": test_scale_strobe();
+    "regs_strobe_qw": test_regs_strobe_ram(AYB_BEAM_CFG_QW, AYB_NUM_DOF);
+    "regs_strobe_c": test_regs_strobe_ram(AYB_BEAM_CFG_C, AYB_MAX_CONS * AYB_NUM_DOF);
+    "reset_solve_both": test_reset_solve_both();
+    "reset_solve_beam1": test_reset_solve_beam1();
     default: begin
       bit known;
       run_adaptive_test(name, known);
