@@ -1305,3 +1305,41 @@ endtask
 task automatic test_reset_solve_beam1();
   reg_reset_solve(2'b10);
 endtask
+
+// SHADOW WRITE HELD ACROSS TWO SWAPS
+// The second arm is taken in the cycle in which the first swap is decided, so
+// the second swap can come while a shadow write is still held.
+task automatic test_shadow_hold_two();
+  longint unsigned index;
+  longint swap_cycle;
+  logic [31:0] data;
+  bit err;
+  int waits;
+  source_kind  = SRC_RANDOM;
+  random_bits  = 15;
+  gap_permille = 0;
+  load_shadow(0, 15, 19, 1'b1);
+  arm(0, 64'h0);
+  enable_beam(0, 1'b1);
+  stream_on = 1'b1;
+  tick(40);
+  for (int beats = 1; beats <= 8; beats++) begin
+    load_shadow(0, 15, 18 + beats % 3, 1'b1);
+    index = tb_count + 80 + 64'(beats % 2);
+    arm(0, index);
+    wr(beam_addr(0, AYB_BEAM_ARM_HI), 32'(index >> 32));
+    wait_index_before(index);
+    swap_cycle = cycle + 1;
+    wr(beam_addr(0, AYB_BEAM_ARM_LO), 32'(index + 2 * beats));
+    reg_xfer(1'b1, beam_addr(0, AYB_BEAM_SHADOW_SCALE), scale_for((beats % 2 != 0) ? 26 : 10), 4'hF,
+             3'b001, data, err, waits);
+    measure($sformatf(
+            "second swap %0d beats later: shadow write completes at swap beat + %0d, %0d waits",
+            beats,
+            apb_done_cycle - swap_cycle,
+            waits
+            ));
+    wr(beam_addr(0, AYB_BEAM_SHADOW_W + 16'h4), random_weight(16));
+    tick(60);
+  end
+endtask

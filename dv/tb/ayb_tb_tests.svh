@@ -595,6 +595,7 @@ task automatic run_test(string name);
     "regs_strobe_c": test_regs_strobe_ram(AYB_BEAM_CFG_C, AYB_MAX_CONS * AYB_NUM_DOF);
     "reset_solve_both": test_reset_solve_both();
     "reset_solve_beam1": test_reset_solve_beam1();
+    "shadow_hold_two": test_shadow_hold_two();
     default: begin
       bit known;
       run_adaptive_test(name, known);

@@ -60,4 +60,4 @@ $(ADAPT_STAMP): dv/model/ayb_model/scenario.py dv/model/check_adaptive.py
 test-model-adaptive:
 	$(PYTHON) dv/model/test_model_adaptive.py
 
-TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam1:1
+TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam1:1 shadow_hold_two:1
