@@ -7,7 +7,10 @@ import sys
 import traceback
 from fractions import Fraction
 
-import numpy as np
+# One BLAS thread, as in the log checks that run beside this test
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
