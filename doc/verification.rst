@@ -370,7 +370,12 @@ Cholesky solve (``lcmv.py``), and checks:
 * SOLVE_STATUS, WIN_END and the engine interrupt bits.
 
 Misses are printed as a list. ``make test-model-adaptive`` checks the model pieces
-themselves against exact rational arithmetic, ``numpy.einsum`` and SciPy.
+themselves against exact rational arithmetic, ``numpy.einsum`` and SciPy. The
+solver model runs each factorization and substitution step on NumPy arrays of
+encodings, and the self-test also checks these array operators against the
+scalar ones bit for bit, including the exponent gap past which an addend no
+longer changes a sum. The checkers and the self-test run BLAS on one thread,
+because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
 
 .. list-table::
    :header-rows: 1
