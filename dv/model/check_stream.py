@@ -5,9 +5,7 @@ import sys
 import traceback
 from collections import Counter
 
-# One BLAS thread per check. The checks run in parallel, and idle OpenBLAS
-# threads spinning on a loaded machine cost far more than the work they share.
-# It also keeps the double-precision figures independent of the core count.
+# One BLAS thread, as in the adaptive check that runs beside this one
 os.environ["OPENBLAS_NUM_THREADS"] = "1"
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
