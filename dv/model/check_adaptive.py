@@ -2,17 +2,24 @@
 """Check port logs of adaptive tests against the solver model and the LCMV reference."""
 
 import argparse
+import bisect
 import copy
 import os
 import sys
 import traceback
 
-import numpy as np
+# One BLAS thread per check. The checks run in parallel, and idle OpenBLAS
+# threads spinning on a loaded machine cost far more than the work they share.
+# It also keeps the double-precision figures independent of the core count.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
-from ayb_model.stream import StreamModel, parse_log, rne, s16, sat16  # noqa: E402
+from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamModel,  # noqa: E402
+                              decode, is_ram, is_shadow, parse_log, s16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -176,11 +183,13 @@ class Solve:
 class Checker:
     def __init__(self, log, scn):
         self.log = log
+        self.lanes = LaneTable(log)
         self.scn = scn
         self.passed = 0
         self.failed = 0
         self.misses = []
         self.figures = []
+        self.wait_range = (1 << 30, 0)
         self.solve_cycles = self.find_solve_cycles()
         self.solves_all = []
         self.cycles_by_set = {}
@@ -225,9 +234,7 @@ class Checker:
         self.single = False
         self.beams = [BeamState(), BeamState()]
         self.position = 0
-        self.raw = [[] for _ in range(16)]
-        self.aligned_re = [[] for _ in range(16)]
-        self.aligned_im = [[] for _ in range(16)]
+        self.ingest = Ingest(self.lanes)
         self.beats = {}  # cycle -> (position, index)
         self.window = None
         self.next_start = None  # valid beats until the next window start
@@ -253,6 +260,34 @@ class Checker:
             and not self.solve_in_flight(cycle)
 
     # APB
+    def apb_timing(self, cycle, access, release):
+        """Cycle in which an access is taken, against the bounds of its class.
+
+        The streaming model predicts the exact cycle. Here a refused access and
+        a register access must be taken in their first access cycle, a shadow
+        write within its hold and a constraint RAM access after the clear.
+        """
+        first = access["first"]
+        waits = access["done"] - first
+        kind, _, offset = decode(access["addr"])
+        beam = kind == "beam"
+        earliest = latest = first
+        if not access["err"] and beam and is_ram(offset):
+            earliest = max(first, release + RAM_CLEAR)
+            limit = WAITS_MAX["ram_write"] - 1 if access["write"] else WAITS_MAX["ram_read"] - 2
+            latest = max(earliest, first + limit)
+        elif not access["err"] and beam and is_shadow(offset) and access["write"] \
+                and access["strb"]:
+            latest = first + WAITS_MAX["shadow"] - 1
+        self.figure_wait(waits)
+        self.check(earliest <= cycle <= latest,
+                   f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
+                   f"(first access cycle {first}, pslverr {access['err']}) taken in cycle "
+                   f"{cycle} after {waits} wait states, expected in cycles {earliest} to {latest}")
+
+    def figure_wait(self, waits):
+        self.wait_range = (min(self.wait_range[0], waits), max(self.wait_range[1], waits))
+
     def apb(self, cycle, access):
         addr = access["addr"] & 0xFFFC
         if not access["write"]:
@@ -447,21 +482,7 @@ class Checker:
     # LANES
     def take_beat(self, cycle, data):
         position = self.position
-        for e in range(16):
-            word = data >> (64 * e)
-            cal_i = s16(self.cal[e])
-            cal_q = s16(self.cal[e] >> 16)
-            for lane in range(2):
-                i_in = s16(word >> (32 * lane))
-                q_in = s16(word >> (32 * lane + 16))
-                re = sat16(rne(i_in * cal_i - q_in * cal_q, 14))
-                im = sat16(rne(i_in * cal_q + q_in * cal_i, 14))
-                self.raw[e].append((re, im))
-            for lane in range(2):
-                source = position + lane - self.align[e]
-                value = self.raw[e][source] if source >= 0 else (0, 0)
-                self.aligned_re[e].append(value[0])
-                self.aligned_im[e].append(value[1])
+        self.ingest.take(cycle, self.cal, self.align)
         index = self.counter
         self.beats[cycle] = (position, index)
 
@@ -636,8 +657,7 @@ class Checker:
                 self.event(REG["AYB_INT_BEAM0_FAULT"] + b, cycle)
 
     def window_sums(self, solve):
-        x_re = np.array(self.aligned_re, dtype=np.int64)
-        x_im = np.array(self.aligned_im, dtype=np.int64)
+        x_re, x_im = self.ingest.aligned()
         return cov.window_covariance(x_re, x_im, solve.start_position)
 
     # RUN
@@ -650,6 +670,7 @@ class Checker:
         in_reset = StreamModel(log).reset_cycles()
         self.reset_state()
         was_reset = True
+        release = 0
         epochs = []
         for cycle in range(log.end + 1):
             if in_reset[cycle]:
@@ -658,9 +679,12 @@ class Checker:
                     self.reset_state()
                 was_reset = True
                 continue
+            if was_reset:
+                release = cycle
             was_reset = False
-            if cycle in log.apb:
-                self.apb(cycle, log.apb[cycle])
+            if cycle in log.taken:
+                self.apb_timing(cycle, log.taken[cycle], release)
+                self.apb(cycle, log.taken[cycle])
             self.cycle_events(cycle)
             if cycle in log.lanes and log.lanes[cycle][0] == 0xFFFF:
                 self.take_beat(cycle, log.lanes[cycle][1])
@@ -675,8 +699,7 @@ class Checker:
             "solves": self.solves,
             "reads": self.pending_reads,
             "status": self.status_expect,
-            "x": (np.array(self.aligned_re, dtype=np.int64),
-                  np.array(self.aligned_im, dtype=np.int64)),
+            "x": self.ingest.aligned(),
             "int_events": self.int_events,
             "int_clears": self.int_clears,
         }
@@ -775,6 +798,8 @@ class Checker:
             return
         # bank tag of every sample from the expected swaps, bank 0 first
         flip_at = sorted(((f["position"], f) for f in beam.flips), key=lambda item: item[0])
+        flip_positions = [fpos for fpos, _ in flip_at]
+        known = [flip["content"].known() for _, flip in flip_at]
         compared = 0
         mismatches = 0
         segments = {}
@@ -784,10 +809,10 @@ class Checker:
                 p = position + lane
                 bank = 0
                 content = None
-                for fpos, flip in flip_at:
-                    if fpos <= p:
-                        bank = flip["bank"]
-                        content = flip["content"]
+                last = bisect.bisect_right(flip_positions, p) - 1
+                if last >= 0:
+                    bank = flip_at[last][1]["bank"]
+                    content = flip_at[last][1]["content"]
                 seen_bank = tuser >> (2 * lane + 1) & 1
                 if seen_bank != bank:
                     mismatches += 1
@@ -795,7 +820,7 @@ class Checker:
                         self.check(False, f"beam {b} position {p} (output cycle {out_cycle}): "
                                    f"bank {seen_bank}, expected {bank}")
                     continue
-                if content is not None and content.known():
+                if content is not None and known[last]:
                     segments.setdefault(id(content), (content, []))[1].append(
                         (p, lane, out_cycle, tdata, tuser))
         for content, samples in segments.values():
@@ -935,6 +960,8 @@ def check(path, verbose):
     if scn is None:
         checker.check(False, f"test {log.test} has no adaptive scenario")
     checker.run_log()
+    if checker.wait_range[1]:
+        checker.figure(f"apb wait states {checker.wait_range[0]} to {checker.wait_range[1]}")
     status = "PASS" if checker.failed == 0 and checker.passed > 0 else "FAIL"
     print(f"{status} {log.test} seed {log.seed}: {checker.passed} passed, {checker.failed} failed")
     if checker.passed == 0:

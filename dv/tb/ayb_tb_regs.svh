@@ -6,6 +6,10 @@ localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
 localparam int REG_POLL_GAP = 32;
+localparam int REG_WAITS = 1;  // register write, register read, refused access
+localparam int REG_READ_WAITS = 2;  // read of the weight bank or the configuration store
+localparam int REG_RAM_WRITE_WAITS = 257;
+localparam int REG_RAM_READ_WAITS = 515;
 localparam logic [31:0] REG_INT_ALL = 32'h001F_FFFF;
 
 int reg_checks = 0;
@@ -173,9 +177,11 @@ task automatic reg_engine_config(int beam, bit zero_constraint);
 endtask
 
 // write SINGLE and return the beat count of the window's start beat
+// The write is taken one cycle before it completes. The count assumes a beat in
+// every cycle, which holds while these tests stream without gaps.
 task automatic reg_single(output longint unsigned start);
   wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
-  start = (last_beat_cycle == apb_done_cycle) ? reg_beats : reg_beats + 1;
+  start = reg_beats - longint'(last_beat_cycle - (apb_done_cycle - 1));
 endtask
 
 task automatic reg_wait_beats(longint unsigned count);
@@ -369,7 +375,7 @@ task automatic test_regs_strobe();
     rd_only(AYB_REG_ENGINE_CTRL);
     rd_only(AYB_REG_ENGINE_STATUS);
   end
-  for (int e = 0; e < AYB_NUM_ELEM; e += 5) begin
+  for (int e = 0; e < AYB_NUM_ELEM; e++) begin
     reg_strobe_sweep(elem_addr(e, AYB_ELEM_CAL));
     reg_strobe_sweep(elem_addr(e, AYB_ELEM_ALIGN));
   end
@@ -380,9 +386,8 @@ task automatic test_regs_strobe();
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_SCALE));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_TTD_LO));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_TTD_HI));
-    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W));
-    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W + 16'h94));
-    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W + 16'hFC));
+    for (int i = 0; i < AYB_NUM_DOF; i++)
+    reg_strobe_sweep(beam_addr(b, AYB_BEAM_SHADOW_W + 16'(4 * i)));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_CFG_K));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_CFG_SCALE));
     reg_strobe_sweep(beam_addr(b, AYB_BEAM_CFG_TTD_LO));
@@ -452,8 +457,10 @@ task automatic test_regs_refuse();
     if (addresses[n] == AYB_REG_COUNTER_LO) data = data & 32'hFFFF_FFFE;
     reg_xfer(1'b1, addresses[n], data, (n % 3 == 0) ? 4'h0 : 4'hF, prot, data, err, waits);
     reg_expect(err, $sformatf("unprivileged write to 0x%04h accepted", addresses[n]));
-    reg_expect(waits == 0, $sformatf(
-               "unprivileged write to 0x%04h took %0d wait states", addresses[n], waits));
+    reg_expect(
+        waits == REG_WAITS, $sformatf(
+        "unprivileged write to 0x%04h took %0d wait states, not %0d", addresses[n], waits, REG_WAITS
+        ));
   end
   foreach (addresses[n]) rd_only(addresses[n], 3'(rng.range(0, 7)));
 
@@ -573,14 +580,13 @@ task automatic test_regs_refuse();
 endtask
 
 // WAIT STATES AND LIVE READ-BACK
-task automatic reg_measure_waits(string what, logic [15:0] addr, bit write, bit expect_ram);
+task automatic reg_measure_waits(string what, logic [15:0] addr, bit write, int least, int most);
   logic [31:0] data;
   bit err;
   int waits;
   reg_xfer(write, addr, rng.bits32(), write ? 4'hF : 4'h0, 3'b001, data, err, waits);
-  if (expect_ram)
-    reg_expect(waits >= 1 && waits <= 400, $sformatf("%s: %0d wait states", what, waits));
-  else reg_expect(waits == 0, $sformatf("%s: %0d wait states on a register", what, waits));
+  reg_expect(waits >= least && waits <= most, $sformatf(
+             "%s: %0d wait states, expected %0d to %0d", what, waits, least, most));
   measure($sformatf("%s: %0d wait states", what, waits));
 endtask
 
@@ -596,18 +602,30 @@ task automatic test_regs_live();
 
   // right after reset the constraint RAMs are being cleared
   reg_measure_waits("CFG_C read just after reset", beam_addr(0, AYB_BEAM_CFG_C + 16'h10), 1'b0,
-                    1'b1);
-  reg_measure_waits("CFG_QW write just after reset", beam_addr(1, AYB_BEAM_CFG_QW), 1'b1, 1'b1);
+                    REG_READ_WAITS, REG_RAM_READ_WAITS);
+  reg_measure_waits("CFG_QW write just after reset", beam_addr(1, AYB_BEAM_CFG_QW), 1'b1, REG_WAITS,
+                    REG_RAM_WRITE_WAITS);
   tick(300);
-  reg_measure_waits("CFG_C read, idle", beam_addr(0, AYB_BEAM_CFG_C + 16'h14), 1'b0, 1'b1);
-  reg_measure_waits("CFG_C write, idle", beam_addr(1, AYB_BEAM_CFG_C + 16'h314), 1'b1, 1'b1);
-  reg_measure_waits("CFG_QW read, idle", beam_addr(0, AYB_BEAM_CFG_QW + 16'h4), 1'b0, 1'b1);
-  reg_measure_waits("CFG_QW write, idle", beam_addr(1, AYB_BEAM_CFG_QW + 16'h8), 1'b1, 1'b1);
-  reg_measure_waits("CFG_F write", beam_addr(1, AYB_BEAM_CFG_F), 1'b1, 1'b0);
-  reg_measure_waits("SHADOW_W write", beam_addr(0, AYB_BEAM_SHADOW_W + 16'h8), 1'b1, 1'b0);
-  reg_measure_waits("LIVE_W read", beam_addr(1, AYB_BEAM_LIVE_W + 16'h8), 1'b0, 1'b0);
-  reg_measure_waits("CAL write", elem_addr(9, AYB_ELEM_CAL), 1'b1, 1'b0);
-  reg_measure_waits("INT_STATUS read", AYB_REG_INT_STATUS, 1'b0, 1'b0);
+  reg_measure_waits("CFG_C read, idle", beam_addr(0, AYB_BEAM_CFG_C + 16'h14), 1'b0, REG_READ_WAITS,
+                    REG_READ_WAITS);
+  reg_measure_waits("CFG_C write, idle", beam_addr(1, AYB_BEAM_CFG_C + 16'h314), 1'b1, REG_WAITS,
+                    REG_WAITS);
+  reg_measure_waits("CFG_QW read, idle", beam_addr(0, AYB_BEAM_CFG_QW + 16'h4), 1'b0,
+                    REG_READ_WAITS, REG_READ_WAITS);
+  reg_measure_waits("CFG_QW write, idle", beam_addr(1, AYB_BEAM_CFG_QW + 16'h8), 1'b1, REG_WAITS,
+                    REG_WAITS);
+  reg_measure_waits("CFG_F write", beam_addr(1, AYB_BEAM_CFG_F), 1'b1, REG_WAITS, REG_WAITS);
+  reg_measure_waits("CFG_F read", beam_addr(1, AYB_BEAM_CFG_F), 1'b0, REG_READ_WAITS,
+                    REG_READ_WAITS);
+  reg_measure_waits("SHADOW_W write", beam_addr(0, AYB_BEAM_SHADOW_W + 16'h8), 1'b1, REG_WAITS,
+                    REG_WAITS);
+  reg_measure_waits("LIVE_W read", beam_addr(1, AYB_BEAM_LIVE_W + 16'h8), 1'b0, REG_READ_WAITS,
+                    REG_READ_WAITS);
+  reg_measure_waits("CAL write", elem_addr(9, AYB_ELEM_CAL), 1'b1, REG_WAITS, REG_WAITS);
+  reg_measure_waits("CAL read", elem_addr(9, AYB_ELEM_CAL), 1'b0, REG_WAITS, REG_WAITS);
+  reg_measure_waits("INT_STATUS read", AYB_REG_INT_STATUS, 1'b0, REG_WAITS, REG_WAITS);
+  reg_measure_waits("COUNTER_LO read", AYB_REG_COUNTER_LO, 1'b0, REG_READ_WAITS, REG_READ_WAITS);
+  reg_measure_waits("BEAM_STATUS read", beam_addr(0, AYB_BEAM_STATUS), 1'b0, REG_WAITS, REG_WAITS);
 
   // the other beam's RAM during a commit copy
   wr(beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
@@ -620,8 +638,8 @@ task automatic test_regs_live();
   most = 0;
   wr(beam_addr(1, AYB_BEAM_CFG_COMMIT), 32'h1);
   reg_xfer(1'b0, beam_addr(1, AYB_BEAM_CFG_C), 32'h0, 4'h0, 3'b001, data, err, waits);
-  reg_expect(waits >= 1 && waits <= 400, $sformatf("CFG_C read during its commit copy: %0d", waits
-             ));
+  reg_expect(waits >= REG_READ_WAITS && waits <= REG_RAM_READ_WAITS, $sformatf(
+             "CFG_C read during its commit copy: %0d wait states", waits));
   measure($sformatf("CFG_C read of the beam in its commit copy: %0d wait states", waits));
   reg_wait_commit(0, REG_COMMIT_LIMIT + 100, polls);
   reg_wait_commit(1, REG_COMMIT_LIMIT + 100, polls);
@@ -961,11 +979,11 @@ task automatic reg_release_and_access(int low_cycles, bit traffic_after);
   first = cycle + 1;
   if (traffic_after) stream_on = 1'b1;
   reg_xfer(1'b1, beam_addr(0, AYB_BEAM_CTRL), 32'h1, 4'hF, 3'b001, data, err, waits);
-  reg_expect(!err && apb_done_cycle == first, $sformatf(
+  reg_expect(!err && setup_cycle + 1 == first && apb_done_cycle == first + REG_WAITS, $sformatf(
              "write in the first cycle out of reset: pslverr %0d, completed in cycle %0d, not %0d",
              err,
              apb_done_cycle,
-             first
+             first + REG_WAITS
              ));
   measure($sformatf(
           "first access after reset completes in cycle %0d, lanes valid %04h",
@@ -1101,7 +1119,7 @@ task automatic test_abort_engine();
   // mid-window, with RUN kept high: no further window may start
   wr(AYB_REG_WIN_INTERVAL, AYB_WIN_INTERVAL_MIN);
   wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT);
-  start = (last_beat_cycle == apb_done_cycle) ? reg_beats : reg_beats + 1;
+  start = reg_beats - longint'(last_beat_cycle - (apb_done_cycle - 1));
   enable_beam(1, 1'b0);
   tick(6000);
   reg_write_expect(beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1, 1'b0, "commit during a window");
@@ -1146,4 +1164,177 @@ task automatic test_abort_engine();
   enable_beam(1, 1'b1);
   tick(100);
   reg_summary();
+endtask
+
+// EVERY STROBE PATTERN ON EVERY WORD OF A RAM WINDOW, BOTH BEAMS
+task automatic test_regs_strobe_ram(logic [15:0] window, int words);
+  for (int b = 0; b < AYB_NUM_BEAM; b++)
+    for (int i = 0; i < words; i++) reg_strobe_sweep(beam_addr(b, window + 16'(4 * i)));
+  reg_read_all(1'b1);
+  reg_summary();
+endtask
+
+// RESET IN MID-SOLVE WITH EITHER OR BOTH BEAMS ADAPTIVE
+// A manual beam streams under the model, an adaptive one starts from a known
+// live bank.
+task automatic reg_engine_setup_beams(logic [1:0] adaptive);
+  source_kind  = SRC_RANDOM;
+  random_bits  = 15;
+  gap_permille = 0;
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    if (!adaptive[b]) begin
+      load_shadow(b, 14, 19, 1'b1);
+      arm(b, 64'h0);
+      enable_beam(b, 1'b1);
+    end
+  end
+  stream_on = 1'b1;
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    if (adaptive[b]) begin
+      reg_load_live(b);
+      reg_engine_config(b, 1'b0);
+      wr(beam_addr(b, AYB_BEAM_CTRL), 32'h1 << AYB_BEAM_ADAPTIVE_BIT);
+    end
+  end
+  wr(AYB_REG_INT_STATUS, REG_INT_ALL);
+endtask
+
+task automatic reg_enable_manual(logic [1:0] adaptive, bit enable);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) if (!adaptive[b]) enable_beam(b, enable);
+endtask
+
+task automatic reg_reset_solve(logic [1:0] adaptive);
+  logic [31:0] data;
+  longint unsigned start;
+  longint seen;
+  string what = $sformatf("adaptive beams %b", adaptive);
+  int weights;
+
+  reg_engine_setup_beams(adaptive);
+  wr(AYB_REG_INT_ENABLE, REG_INT_ALL);
+  reg_single(start);
+  reg_enable_manual(adaptive, 1'b0);
+  reg_wait_window_end(start);
+  reg_enable_manual(adaptive, 1'b1);
+  tick(2500);
+  reg_read(AYB_REG_ENGINE_STATUS, data);
+  reg_expect(data[3:0] != 4'h0, $sformatf("%s: ENGINE_STATUS 0x%08h in the solve", what, data));
+
+  // reset asserted inside an access to an adaptive beam's RAM window
+  fork
+    rd_only(beam_addr(adaptive[1] ? 1 : 0, AYB_BEAM_CFG_C + 16'h24));
+    begin
+      tick(1);
+      #(HALF_PERIOD / 3);
+      rst_n = 1'b0;
+    end
+  join
+  reg_release_and_access(3, 1'b1);
+  tick(30);
+  rd_only(AYB_REG_COUNTER_LO);
+  reg_read_all(1'b1);
+
+  // nothing of the solve may come back: both beams stream bank 0 under the model
+  enable_beam(1, 1'b1);
+  reg_wait_beats(REG_SOLVE_LIMIT + 2000);
+  reg_read_all(1'b0);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  enable_beam(0, 1'b0);
+  enable_beam(1, 1'b0);
+
+  // a clean restart with the same beams
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    if (adaptive[b]) begin
+      reg_engine_config(b, 1'b0);
+      wr(beam_addr(b, AYB_BEAM_CTRL), 32'h1 << AYB_BEAM_ADAPTIVE_BIT);
+    end
+  end
+  wr(AYB_REG_INT_STATUS, REG_INT_ALL);
+  reg_single(start);
+  reg_wait_window_end(start);
+  reg_poll_int(AYB_INT_SOLVE_DONE, REG_SOLVE_LIMIT + 2 * REG_EVENT_DELAY, "solve after reset",
+               seen);
+  reg_check_win_end($sformatf("%s: window after reset", what));
+  reg_read(AYB_REG_SOLVE_STATUS, data);
+  reg_expect(data == 32'h0, $sformatf("%s: SOLVE_STATUS 0x%08h after reset", what, data));
+  reg_read(AYB_REG_SOLVE_CYCLES, data);
+  reg_expect(data > 0 && data <= REG_SOLVE_LIMIT, $sformatf(
+             "%s: SOLVE_CYCLES %0d after reset", what, data));
+  measure($sformatf("%s: SOLVE_CYCLES %0d after the reset", what, data));
+  reg_wait_beats(start + REG_WINDOW_BEATS + AYB_SWAP_OFFSET_MAX / 2 + REG_EVENT_DELAY + 1);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    reg_expect_int(AYB_INT_BEAM0_SWAP + b, adaptive[b], $sformatf("%s: swap of beam %0d", what, b));
+    reg_expect_int(AYB_INT_BEAM0_LATE + b, 1'b0, $sformatf("%s: swap of beam %0d", what, b));
+    reg_read(beam_addr(b, AYB_BEAM_STATUS), data);
+    reg_expect(
+        data[AYB_BEAM_ST_LIVE_BIT] == adaptive[b], $sformatf(
+        "%s: beam %0d BEAM_STATUS.LIVE %0d after the restart", what, b, data[AYB_BEAM_ST_LIVE_BIT]
+        ));
+    if (adaptive[b]) begin
+      // the solver writes the committed shift and TTD with its weights
+      reg_read(beam_addr(b, AYB_BEAM_LIVE_SCALE), data);
+      reg_expect(data[13:8] == 6'd15, $sformatf("%s: beam %0d LIVE_SCALE 0x%08h", what, b, data));
+      reg_read(beam_addr(b, AYB_BEAM_LIVE_TTD_LO), data);
+      reg_expect(data == 32'h3333_3333, $sformatf("%s: beam %0d LIVE_TTD_LO 0x%08h", what, b, data
+                 ));
+      reg_read(beam_addr(b, AYB_BEAM_LIVE_TTD_HI), data);
+      reg_expect(data == 32'h3333_3333, $sformatf("%s: beam %0d LIVE_TTD_HI 0x%08h", what, b, data
+                 ));
+      weights = 0;
+      for (int i = 0; i < AYB_NUM_DOF; i++) begin
+        reg_read(beam_addr(b, AYB_BEAM_LIVE_W + 16'(4 * i)), data);
+        if (data != 32'h0) weights++;
+      end
+      reg_expect(weights > 0, $sformatf("%s: beam %0d solved weights all zero", what, b));
+    end
+  end
+  reg_summary();
+endtask
+
+task automatic test_reset_solve_both();
+  reg_reset_solve(2'b11);
+endtask
+
+task automatic test_reset_solve_beam1();
+  reg_reset_solve(2'b10);
+endtask
+
+// SHADOW WRITE HELD ACROSS TWO SWAPS
+// The second arm is taken in the cycle in which the first swap is decided, so
+// the second swap can come while a shadow write is still held.
+task automatic test_shadow_hold_two();
+  longint unsigned index;
+  longint swap_cycle;
+  logic [31:0] data;
+  bit err;
+  int waits;
+  source_kind  = SRC_RANDOM;
+  random_bits  = 15;
+  gap_permille = 0;
+  load_shadow(0, 15, 19, 1'b1);
+  arm(0, 64'h0);
+  enable_beam(0, 1'b1);
+  stream_on = 1'b1;
+  tick(40);
+  for (int beats = 1; beats <= 8; beats++) begin
+    load_shadow(0, 15, 18 + beats % 3, 1'b1);
+    index = tb_count + 80 + 64'(beats % 2);
+    arm(0, index);
+    wr(beam_addr(0, AYB_BEAM_ARM_HI), 32'(index >> 32));
+    wait_index_before(index);
+    swap_cycle = cycle + 1;
+    wr(beam_addr(0, AYB_BEAM_ARM_LO), 32'(index + 2 * beats));
+    reg_xfer(1'b1, beam_addr(0, AYB_BEAM_SHADOW_SCALE), scale_for((beats % 2 != 0) ? 26 : 10), 4'hF,
+             3'b001, data, err, waits);
+    measure($sformatf(
+            "second swap %0d beats later: shadow write completes at swap beat + %0d, %0d waits",
+            beats,
+            apb_done_cycle - swap_cycle,
+            waits
+            ));
+    wr(beam_addr(0, AYB_BEAM_SHADOW_W + 16'h4), random_weight(16));
+    tick(60);
+  end
 endtask
