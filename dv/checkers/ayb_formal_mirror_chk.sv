@@ -516,9 +516,11 @@ module ayb_regs_mirror_chk (
     else mir_settled_q <= 1'b1;
   end
 
+  // Checked from the second clock in reset, because with random power-up state
+  // the reset may start low without an edge and the flops clear at the first clock.
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !pready && !pslverr && prdata == '0 && !reg_wb_sel && !reg_sol_sel);
+      !rst_n |=> !rst_n |-> !pready && !pslverr && prdata == '0 && !reg_wb_sel && !reg_sol_sel);
 
   a_no_ready_after_release :
   assert property (@(posedge clk) rst_n && !mir_settled_q |-> !pready);
@@ -632,8 +634,15 @@ module ayb_reset_mirror_chk (
     end
   end
 
+  // A flop behind the reset synchronizer keeps its random start value until the
+  // first clock edge when the synchronizer's output also starts low, because no
+  // reset edge reaches it. That first edge is not checked.
+  bit mir_clocked = 1'b0;
+
+  always @(posedge clk) mir_clocked <= 1'b1;
+
   a_pready_after_release :
-  assert property (@(posedge clk) pready |-> mir_out);
+  assert property (@(posedge clk) mir_clocked && pready |-> mir_out);
 
   a_first_access_completes :
   assert property (@(posedge clk)

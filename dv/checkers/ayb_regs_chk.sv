@@ -102,10 +102,10 @@ module ayb_regs_chk (
   endproperty
 
   // RESET
-  a_pready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
   // Checked from the second clock in reset: with random power-up state the
   // reset may start low without an edge, so the flops clear at the first clock.
+  a_pready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !rst_n |-> !pready);
   a_irq_in_reset :
   assert property (@(posedge clk) !rst_n |=> !rst_n |-> !irq);
   a_no_port_sel_in_reset :
