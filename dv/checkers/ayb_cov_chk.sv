@@ -100,6 +100,35 @@ module ayb_cov_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_wait_release |-> !cov_ram_we && !cov_pass_rd_p2);
 
+  // The sums are handed over exactly HANDOVER clocks after the window-end pulse.
+  localparam int HANDOVER = 140;
+  logic       chk_end_open;  // window ended, hand-over not yet due
+  logic [7:0] chk_since_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_end_open  <= 1'b0;
+      chk_since_end <= 8'd0;
+    end else if (reg_abort) begin
+      chk_end_open <= 1'b0;
+    end else if (cov_win_end_s2) begin
+      chk_end_open  <= 1'b1;
+      chk_since_end <= 8'd1;
+    end else if (chk_end_open) begin
+      chk_end_open  <= chk_since_end != 8'(HANDOVER);
+      chk_since_end <= chk_since_end + 8'd1;
+    end
+  end
+
+  a_handover_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      cov_win_ready
+  ) |-> chk_end_open && chk_since_end == 8'(HANDOVER));
+
+  a_handover_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_end_open && chk_since_end == 8'(HANDOVER) |-> cov_win_ready);
+
   a_no_start_before_release :
   assert property (@(posedge clk) disable iff (!rst_n) cov_win_start |-> !$past(cov_win_ready));
 

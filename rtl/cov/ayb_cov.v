@@ -113,6 +113,7 @@ module ayb_cov (
   reg  cov_pass_req_q;
   reg  cov_pass_first_q;
   reg  cov_pass_last_q;
+  reg  cov_pass_early_q;  // the pass loads in the cycle after its request
 
   wire cov_pass_load = cov_pass_req_q & ~cov_slot_wr_q;
 
@@ -122,6 +123,7 @@ module ayb_cov (
       cov_pass_req_q   <= 1'b0;
       cov_pass_first_q <= 1'b0;
       cov_pass_last_q  <= 1'b0;
+      cov_pass_early_q <= 1'b0;
     end else begin
       cov_slot_wr_q <= ~cov_slot_wr_q;
       if (reg_abort) begin
@@ -130,6 +132,7 @@ module ayb_cov (
         cov_pass_req_q   <= 1'b1;
         cov_pass_first_q <= cov_snap_index_s6[SNAP_INDEX_W-1:1] == {(SNAP_INDEX_W - 1) {1'b0}};
         cov_pass_last_q  <= cov_snap_index_s6 == LAST_SNAP;
+        cov_pass_early_q <= cov_slot_wr_q;
       end else if (cov_pass_load) begin
         cov_pass_req_q <= 1'b0;
       end
@@ -342,20 +345,30 @@ module ayb_cov (
   endgenerate
 
   // HAND-OVER
+  // A last pass that loaded without waiting for a read slot hands over one clock
+  // after its last write-back, so the sums reach the solver a fixed number of
+  // clocks after the window-end beat. The early flag holds until then because
+  // no pass loads before the release.
   reg  cov_ready_q;
   reg  cov_open_q;
+  reg  cov_handover_late_q;
 
   wire cov_last_write = cov_valid_p5 & cov_last_p5 & (cov_row_p5 == LAST_ROW);
+  wire cov_handover = (cov_last_write & ~cov_pass_early_q) | cov_handover_late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cov_ready_q <= 1'b0;
-      cov_open_q  <= 1'b0;
+      cov_ready_q         <= 1'b0;
+      cov_open_q          <= 1'b0;
+      cov_handover_late_q <= 1'b0;
     end else if (reg_abort) begin
-      cov_ready_q <= 1'b0;
-      cov_open_q  <= 1'b0;
+      cov_ready_q         <= 1'b0;
+      cov_open_q          <= 1'b0;
+      cov_handover_late_q <= 1'b0;
     end else begin
-      if (cov_last_write) begin
+      cov_handover_late_q <= cov_last_write & cov_pass_early_q;
+
+      if (cov_handover) begin
         cov_ready_q <= 1'b1;
       end else if (sol_cov_release) begin
         cov_ready_q <= 1'b0;
@@ -363,7 +376,7 @@ module ayb_cov (
 
       if (cov_win_start) begin
         cov_open_q <= 1'b1;
-      end else if (cov_last_write) begin
+      end else if (cov_handover) begin
         cov_open_q <= 1'b0;
       end
     end

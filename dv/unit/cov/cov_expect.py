@@ -10,6 +10,7 @@ NUM_MAC = 33
 ACC_W = 48
 READ_LATENCY = 2  # sol_cov_rd_en to cov_rd_valid, in clocks
 LAST_PAIR_BUDGET = 128  # window-end beat on the ports to the last write-back
+HANDOVER = 141  # window-end beat on the ports to the cycle before cov_win_ready rises
 # Checks that fail on a listed known issue: reported, not counted as failures
 KNOWN_ISSUES = {"last-pair-budget"}
 MASK32 = 0xFFFFFFFF
@@ -291,6 +292,8 @@ def main():
         # ready level one cycle after the last write-back.
         finish = (w["ready"] - 1) - (w["end"] - 2)
         print(f"window {n}: last pair written {finish} clocks after the window-end beat")
+        tally.check(finish == HANDOVER, f"window {n}: sums handed over {finish} clocks after "
+                    f"the window-end beat, expected {HANDOVER}")
         tally.check_known("last-pair-budget", finish <= LAST_PAIR_BUDGET,
                     f"window {n}: last pair written {finish} clocks after the window-end beat, "
                     f"budget {LAST_PAIR_BUDGET}")
