@@ -30,6 +30,11 @@ CFG_C = 0x400
 WEIGHT_TOL = 2.0**-10
 # The solve must finish within the adaptation target.
 CYCLE_TARGET = 14400
+# SOLVE_CYCLES of the interface specification by BEAM_CTRL.ADAPTIVE of both beams
+SOLVE_CYCLES = {3: 13231, 1: 13165, 2: 13167, 0: 13106}
+# Window-end pulse to cov_win_ready: the estimator's fixed figure, and this testbench's
+HANDOVER_ESTIMATOR = 140
+HANDOVER_TB = 128
 VERBOSE = False
 
 try:
@@ -215,6 +220,7 @@ def build_cases(rng):
              reset=11500)
     scenario("first solve after the reset", interferers, 1000.0, 1 << 20, 3)
     scenario("no beam adaptive", interferers, 1000.0, 1 << 20, 0)
+    scenario("beam 0 manual", interferers, 1000.0, 1 << 20, 2)
     return cases, script
 
 
@@ -232,6 +238,7 @@ def parse_output(path):
                            done=[int(parts[6]), int(parts[7])],
                            scale=[int(parts[8], 16), int(parts[9], 16)],
                            ttd=[int(parts[10], 16), int(parts[11], 16)],
+                           held=int(parts[12]),
                            w=[[0] * N, [0] * N])
             solves[index] = current
         elif parts[0] == "w":
@@ -267,10 +274,15 @@ def check(cases, solves, aborts, tb_errors):
             verdict(name, False, "no result")
             continue
         out = solves[index]
-        if case["adaptive"] == 3 and not case["hold"]:
-            cycles_seen.add(out["cycles"])
         verdict(name + " cycles", 0 < out["cycles"] <= CYCLE_TARGET,
                 f"SOLVE_CYCLES {out['cycles']} over {CYCLE_TARGET}")
+        # the testbench hands the sums over earlier than the estimator does
+        expected_cycles = SOLVE_CYCLES[case["adaptive"]] - (HANDOVER_ESTIMATOR - HANDOVER_TB) + \
+            out["held"]
+        verdict(name + " SOLVE_CYCLES", out["cycles"] == expected_cycles,
+                f"SOLVE_CYCLES {out['cycles']}, expected {expected_cycles} "
+                f"({out['held']} held cycles)")
+        cycles_seen.add((case["adaptive"], out["held"], out["cycles"]))
         r = case["r_re"] + 1j * case["r_im"]
         rho = case["loading"] / 2.0**24
         r_loaded = r + rho * np.trace(r).real / N * np.eye(N)
@@ -335,9 +347,9 @@ def check(cases, solves, aborts, tb_errors):
             status = solves[index]["status"]
             verdict(f"case {index} shared fault at pivot 20", (status & 1) and
                     ((status >> 8) & 0x3F) == 20, f"status {status:08x}")
-    verdict("constant SOLVE_CYCLES with both beams and no hold", len(cycles_seen) == 1,
-            f"values {sorted(cycles_seen)}")
-    print(f"SOLVE_CYCLES {sorted(cycles_seen)} (target {CYCLE_TARGET})")
+    for adaptive, held, cycles in sorted(cycles_seen):
+        print(f"SOLVE_CYCLES {cycles} with ADAPTIVE {adaptive:02b} and {held} held cycles "
+              f"(target {CYCLE_TARGET})")
     if model_solver is None:
         failed.append("bit-exact model: ayb_model.solver not found")
     return passed, failed

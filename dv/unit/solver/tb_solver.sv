@@ -125,6 +125,7 @@ module tb_solver;
   int bank_writes[2];
   int done_count[2];
   int hold_mode = 0;
+  int held_count = 0;  // cycles in which a due bank write was held
   int errors = 0;
 
   always @(posedge clk) begin
@@ -144,6 +145,9 @@ module tb_solver;
     for (int b = 0; b < 2; b++) begin
       if (sol_wb_done[b]) done_count[b] <= done_count[b] + 1;
     end
+    if (dut.u_write.beam_part && dut.u_write.beam_hold &&
+        (dut.u_write.wr_state == 3'd3 || dut.u_write.wr_state == 3'd4))
+      held_count <= held_count + 1;
     // hold beam 1 in bursts to check the stall
     if (hold_mode != 0) wb_sol_hold[1] <= ($urandom_range(0, 3) == 0);
     else wb_sol_hold <= '0;
@@ -202,7 +206,8 @@ module tb_solver;
     int waited;
     int start_cycle;
     bit done_seen;
-    cov_base = 64 * case_index;
+    cov_base   = 64 * case_index;
+    held_count = 0;
     for (int b = 0; b < 2; b++) begin
       bank_writes[b] = 0;
       done_count[b]  = 0;
@@ -291,9 +296,9 @@ module tb_solver;
       errors++;
     end
     wait_cycles(4);
-    $fdisplay(out_fd, "solve %0d %08h %0d %0d %0d %0d %0d %08h %08h %016h %016h", case_index,
+    $fdisplay(out_fd, "solve %0d %08h %0d %0d %0d %0d %0d %08h %08h %016h %016h %0d", case_index,
               sol_status, sol_cycles, bank_writes[0], bank_writes[1], done_count[0], done_count[1],
-              bank_scale[0], bank_scale[1], bank_ttd[0], bank_ttd[1]);
+              bank_scale[0], bank_scale[1], bank_ttd[0], bank_ttd[1], held_count);
     for (int b = 0; b < 2; b++) begin
       for (int i = 0; i < 64; i++) $fdisplay(out_fd, "w %0d %0d %08h", b, i, bank_w[b][i]);
     end
