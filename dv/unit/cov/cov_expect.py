@@ -289,13 +289,13 @@ def main():
         if w.get("ready") is None:
             continue
         # The end pulse is two cycles after the beat was on the ports, the
-        # ready level one cycle after the last write-back.
+        # ready level one cycle after the hand-over.
         finish = (w["ready"] - 1) - (w["end"] - 2)
-        print(f"window {n}: last pair written {finish} clocks after the window-end beat")
+        print(f"window {n}: last pair handed over {finish} clocks after the window-end beat")
         tally.check(finish == HANDOVER, f"window {n}: sums handed over {finish} clocks after "
                     f"the window-end beat, expected {HANDOVER}")
         tally.check_known("last-pair-budget", finish <= LAST_PAIR_BUDGET,
-                    f"window {n}: last pair written {finish} clocks after the window-end beat, "
+                    f"window {n}: last pair handed over {finish} clocks after the window-end beat, "
                     f"budget {LAST_PAIR_BUDGET}")
 
     # SUMS
