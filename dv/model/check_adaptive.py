@@ -16,6 +16,8 @@ from ayb_model.stream import StreamModel, parse_log, rne, s16, sat16  # noqa: E4
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
+# SOLVE_CYCLES of the interface specification by the beams taking part
+SOLVE_CYCLES = {(0, 1): 13231, (0,): 13165, (1,): 13167, (): 13106}
 SINR_MARGIN_DB = 0.5
 CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
@@ -166,6 +168,7 @@ class Solve:
         self.config_cycle = None
         self.configs = None
         self.participants = None
+        self.end_participants = None  # before any beam left during the solve
         self.loading = 0
         self.swap_offset = 0
         self.aborted = False
@@ -590,6 +593,7 @@ class Checker:
             if solve.end_cycle is not None and solve.participants is None and \
                     cycle == solve.end_cycle + 2:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
+                solve.end_participants = tuple(solve.participants)
                 solve.done_cycle = solve.end_cycle + self.solve_length(solve.end_cycle)
                 self.compute_solve(solve)
             # last result written
@@ -832,12 +836,8 @@ class Checker:
             elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
                 done = [s for s in solves if s.done_cycle is not None and not s.aborted and
                         s.done_cycle + STATE_WINDOW <= cycle]
-                if seen and done:
-                    key = tuple(done[-1].participants)
-                    first = self.cycles_by_set.setdefault(key, seen)
-                    self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
-                    self.check(seen == first, f"SOLVE_CYCLES {seen} differs from {first} for "
-                               f"the same beams taking part {list(key)}")
+                if done:
+                    self.check_solve_cycles(cycle, seen, done[-1])
             elif addr == REG["AYB_REG_WIN_END_LO"]:
                 ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
                 if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
@@ -849,6 +849,32 @@ class Checker:
                 self.check_int_status(cycle, seen, epoch)
             elif addr >= BEAM_BASE:
                 self.check_beam_read(cycle, addr, seen, epoch)
+
+    def check_solve_cycles(self, cycle, seen, solve):
+        """SOLVE_CYCLES of the last finished solve against the specified value of its beams.
+
+        A beam that leaves during the solve shortens the write phase by an amount
+        that depends on when it left, so the value is then only checked against
+        the range between the two sets' values. If no beam stayed, the last write
+        may belong to a beam that left, and only the upper end is checked.
+        """
+        start = solve.end_participants
+        now = tuple(solve.participants)
+        self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
+        if now == start:
+            expected = SOLVE_CYCLES[start]
+            self.check(seen == expected, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, "
+                       f"specified {expected} for beams {list(start)} taking part")
+            if seen not in self.cycles_by_set.setdefault(start, set()):
+                self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
+                            f"specified {expected}")
+            self.cycles_by_set[start].add(seen)
+        else:
+            low = SOLVE_CYCLES[now] if now else 0
+            high = SOLVE_CYCLES[start]
+            self.check(low <= seen <= high, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, "
+                       f"outside {low} to {high} for beams {list(start)} of which "
+                       f"{list(now)} stayed")
 
     def check_int_status(self, cycle, seen, epoch):
         """Engine status bits whose events the model times, outside their windows."""

@@ -2,6 +2,7 @@
 
 localparam int REG_WINDOW_BEATS = AYB_SNAP_PERIOD * (AYB_WIN_SNAPS - 1);  // start to end beat
 localparam int REG_SOLVE_LIMIT = 14400;  // window end to new weights live
+localparam int REG_SOLVE_CYCLES_BEAM0 = 13165;  // specified for beam 0 taking part alone
 localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
@@ -851,7 +852,8 @@ task automatic test_int_engine();
   tick(40);
   reg_read(AYB_REG_SOLVE_CYCLES, data);
   measure($sformatf("SOLVE_CYCLES %0d", data));
-  reg_expect(data > 0 && data <= REG_SOLVE_LIMIT, $sformatf("SOLVE_CYCLES %0d", data));
+  reg_expect(data == REG_SOLVE_CYCLES_BEAM0, $sformatf(
+             "SOLVE_CYCLES %0d, specified %0d", data, REG_SOLVE_CYCLES_BEAM0));
   reg_read(AYB_REG_SOLVE_STATUS, data);
   reg_expect(data == 32'h0, $sformatf("SOLVE_STATUS 0x%08h after a clean solve", data));
   reg_read(AYB_REG_ENGINE_STATUS, data);
