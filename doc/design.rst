@@ -108,8 +108,9 @@ Timing of the internal signals:
   change while a tag that selects it is in stages 2 to 8.
 * ``cov_win_start`` and ``cov_win_end_s2`` pulse in cycle c + 2 for the window's
   start and end beats. ``cov_win_end_index`` is updated with the end pulse.
-* ``cov_win_ready`` rises in the cycle after the last row's write-back, 141 or 142
-  cycles after the window-end beat was on the ports, and falls in the cycle after
+* ``cov_win_ready`` rises exactly 142 cycles after the window-end beat was on the
+  ports (140 after the ``cov_win_end_s2`` pulse), one or two cycles after the last
+  row's write-back, and falls in the cycle after
   ``sol_cov_release``. While it is high the solver reads rows with ``sol_cov_rd_en``
   and ``sol_cov_rd_row``, back to back and in any order, and each read returns one
   ``cov_rd_valid`` pulse with ``cov_rd_data`` exactly two cycles later. A request
@@ -154,8 +155,8 @@ Adaptation budget
 
 The solve schedule does not depend on the data. The phases below were measured
 in the solver's unit testbench (``make test``, ``test-solver``) and the total at
-the top level (``test-top``). The estimator's last pair is the measured 140 to 141
-clocks, against the plan's 128.
+the top level (``test-top``). The estimator hands the last pair over 141 clocks
+after the window-end beat, against the plan's 128.
 
 .. list-table::
    :header-rows: 1

@@ -115,3 +115,30 @@ Second review
      - After a commit takes effect the pending copy equals the committed one (the
        commit copies, it does not exchange).
      - ``adapt_partial_update``
+
+Findings in simulation
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - SOLVE_CYCLES read 13,230 or 13,231 for the same beams taking part (13,164
+       or 13,165 with beam 0 alone), and a late automatic swap moved with it. The
+       estimator's one-port RAM alternates read and write slots by clock parity,
+       so the last pass waited zero or one clock for a read slot depending on the
+       parity of the window-end beat, which follows the clock of the RUN write and
+       the valid gaps.
+     - low
+     - A last pass that did not wait hands over one clock after its last
+       write-back, so the sums reach the solver exactly 142 clocks after the
+       window-end beat. The specification gives SOLVE_CYCLES for every set of
+       beams taking part.
+     - ``test-cov`` (``a_handover_fixed``), ``test-solver``, every SOLVE_CYCLES
+       read in ``test-top``

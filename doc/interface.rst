@@ -389,9 +389,36 @@ SOLVE_DONE is set at the end of every solve, also when no beam took part or ever
 result was discarded. The cause field of a beam that did not take part reads 0.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
-the ports to the cycle in which the last shadow write of that solve completed. The
-schedule does not depend on the data, so for a given set of participating beams
-and no held shadow write the value is a constant of the design.
+the ports to the cycle of the last shadow write of that solve. With no beam taking
+part it counts to the cycle in which the write phase ends. It is updated when the
+solve ends, and an aborted solve leaves it unchanged. The schedule depends on
+nothing but the beams taking part. The data, faults, LOADING, valid gaps and the
+clock at which the window started do not change it, so every solve gives exactly
+the value of its set:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - beams taking part
+     - SOLVE_CYCLES
+   * - 0 and 1
+     - 13,231
+   * - 0
+     - 13,165
+   * - 1
+     - 13,167
+   * - none
+     - 13,106
+
+The new weights of a solve are therefore written 13,231 clocks after its
+window-end beat at the latest. A beam that leaves the solve (ADAPTIVE cleared)
+is written no further. The value then lies between that of the beams that stayed
+and that of the set at the window end, or, if no beam stayed but one had been
+written, it is the clock of that last write. A swap holds the shadow writes of
+its beam for a few cycles, but a beam that takes part is swapped only before the
+window-end beat or after its own last write. None of its writes is held, so the
+values above are exact.
 
 Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
@@ -557,7 +584,9 @@ Global block
      - SOLVE_CYCLES
      - RO
      - 0
-     - clocks from window end to the last shadow write of the last solve
+     - clocks from the window-end beat to the last shadow write of the last
+       finished solve, a constant for each set of beams taking part (see *Solve
+       and result*)
 
 Beam fault causes: 0 none, 1 shared fault, 2 Gram pivot, 3 non-finite value,
 4 exponent or shift out of range.

@@ -16,8 +16,8 @@ Missed or unmeasured targets
    * - issue
      - reason
    * - last-pair-budget
-     - The covariance estimator writes back the last snapshot pair 140 to 141
-       clocks after the window-end beat, against the plan's budget of 128
+     - The covariance estimator hands the last snapshot pair over 141 clocks
+       after the window-end beat, against the plan's budget of 128
        (``make test``, ``test-cov``). The last snapshot reaches the estimator six
        cycles after the beat, and the one-port RAM needs 64 reads and 64 writes
        with each write-back at least three clocks after its read, so about 136
@@ -53,11 +53,6 @@ Weaknesses
 * Only beam 0 is made adaptive in the register and reset tests. Both beams adapt
   in the adaptive tests.
 
-* SOLVE_CYCLES differs by one clock between solves with the same participating
-  beams (13,230 and 13,231 with both beams, 13,164 and 13,165 with beam 0 alone).
-  The specification calls it a constant for a given set of beams, and the checker
-  compares solves only within one run, so no test fails on it. The cause has not
-  been found.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.

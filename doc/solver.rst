@@ -352,12 +352,21 @@ pulse:
      -
 
 The bank receives the 64 weights and then the scale of beam 0, then those of beam
-1. A write waits while the weight bank holds that beam. SOLVE_CYCLES is therefore
-13,219 when both beams take part and the bank holds no write, 66 less when only
-beam 0 takes part, and one more for every held cycle. With no beam taking part it
-is the clock at which the write phase ends. It does not depend on the
-data or on a fault. The read-out wait is set by the estimator, so the value at
-the top level is the one measured there.
+1. A beam that does not take part is passed over in two clocks, and a write waits
+while the weight bank holds that beam. In the unit testbench SOLVE_CYCLES is
+therefore 13,219 when both beams take part, 66 less with beam 0 alone, 64 less
+with beam 1 alone and 125 less with none, plus one for every held cycle. It does
+not depend on the data or on a fault.
+
+Everything after the read-out starts runs on the solver's own schedule, so the
+only phase that the solver does not set is the wait for the estimator. The
+estimator hands a window over exactly 140 clocks after the window-end pulse, 12
+more than the unit testbench, which gives the values of the interface
+specification (13,231, 13,165, 13,167 and 13,106). Its last pass waits up to one
+clock for a read slot of the one-port RAM, and a pass that did not wait hands
+over one clock after its last write-back, so the slot parity at the window end
+does not reach the count. ``test-solver`` checks every solve, holds included,
+against these values, and ``test-top`` checks every SOLVE_CYCLES read.
 
 Verification
 ------------
@@ -384,13 +393,14 @@ double-precision LCMV solution (``scipy.linalg.cho_factor`` and ``cho_solve``).
    * - fallback
      - the committed quiescent weights and Eq
    * - SOLVE_CYCLES
-     - at most 14,400, one value for every solve with both beams and no hold
+     - the specified value of the beams taking part, less the 12 clocks by which
+       the testbench hands over earlier, plus the held cycles
 
 The cases are: K = 1 and 4, K = 2, 3 and 1 after K = 4, two and three interferers,
 zero loading, a full-scale interferer, a dead element with zero loading (shared
-fault at pivot 20), a manual beam, no adaptive beam, a shift out of range, an abort in the
+fault at pivot 20), either beam manual, no adaptive beam, a shift out of range, an abort in the
 factorization and a reset in the back substitution, each followed by a clean
 solve, and random holds on beam 1. The bound checker asserts that no write reaches
 a held beam, that rows are read only while the window is ready, that a RAM bank
 has one writer per cycle and is never read at the word being written, and that an
-abort stops writes at once. The last run gave 170 checks passed and none failed.
+abort stops writes at once. The last run gave 193 checks passed and none failed.

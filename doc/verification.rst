@@ -361,8 +361,8 @@ Cholesky solve (``lcmv.py``), and checks:
 * the output SINR on the steered taps within 0.5 dB of the double-precision LCMV
   solution on the same snapshots and loading,
 * each constraint within |c_j^H w - f_j| <= 2^(E - 8),
-* adaptation time (window end to new weights live) and SOLVE_CYCLES at most
-  14,400 clocks,
+* adaptation time (window end to new weights live) at most 14,400 clocks, and
+  every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits.
 
 Misses are printed as a list. ``make test-model-adaptive`` checks the model pieces
@@ -437,8 +437,9 @@ itself, each against a number from the specification:
   ABORT_DONE is set 24 cycles later;
 * WIN_END is the counter index of the beat carrying the 256th snapshot, counted
   from the first valid beat in the cycle of the SINGLE write;
-* SOLVE_DONE comes and SOLVE_CYCLES is at most 14,400 clocks after the window end,
-  so an automatic swap 28,800 samples after a gap-free window end is on time;
+* SOLVE_DONE comes within 14,400 clocks after the window end, so an automatic swap
+  28,800 samples after a gap-free window end is on time, and SOLVE_CYCLES equals
+  the specified value for beam 0 taking part alone;
 * an idle commit ends within 260 cycles, and a commit that waited ends after an
   abort or at the next window start at the latest.
 
@@ -569,7 +570,7 @@ We ran ``make test-top`` with these nine tests added to the list.
      - a write completes and a valid beat is taken in the first cycle after each
        of the six resets; after an abort the next access completes 2 cycles later
    * - engine
-     - SOLVE_CYCLES 13,164 and SOLVE_DONE seen 13,197 cycles after the window
+     - SOLVE_CYCLES 13,165 and SOLVE_DONE seen 13,197 cycles after the window
        end; a commit made during a SINGLE window had taken effect before the
        next window started; WINDOW_LATE seen 416 cycles after the window end when RUN was set in the
        read-out
