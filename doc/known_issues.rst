@@ -36,11 +36,6 @@ Weaknesses
   of the whole design (5 to 8 minutes each).
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
-* SOLVE_CYCLES differs by one clock between solves with the same participating
-  beams (13,230 and 13,231 with both beams, 13,164 and 13,165 with beam 0 alone).
-  The specification calls it a constant for a given set of beams, and the checker
-  compares solves only within one run, so no test fails on it. The cause has not
-  been found.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.

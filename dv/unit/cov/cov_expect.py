@@ -10,6 +10,7 @@ NUM_MAC = 33
 ACC_W = 48
 READ_LATENCY = 2  # sol_cov_rd_en to cov_rd_valid, in clocks
 LAST_PAIR_BUDGET = 144  # window-end beat on the ports to the last write-back
+HANDOVER = 141  # window-end beat on the ports to the cycle before cov_win_ready rises
 INTERVAL_RESET = 563
 MASK32 = 0xFFFFFFFF
 
@@ -342,13 +343,20 @@ def main():
     for n, w in enumerate(readout_windows):
         if w is None:
             continue
+        # The end pulse is two cycles after the beat was on the ports, the
+        # ready level one cycle after the hand-over.
         beat_cycle = w["end"] - 2
         finish = w["last_write_back"] - beat_cycle
-        print(f"read-out {n}: last pair written {finish} clocks after the window-end beat")
+        handover = (w["ready"] - 1) - beat_cycle
+        print(f"read-out {n}: last pair written {finish} clocks and handed over {handover} "
+              f"clocks after the window-end beat")
         tally.check(0 < finish <= LAST_PAIR_BUDGET,
                     f"read-out {n}: last pair written {finish} clocks after the window-end "
                     f"beat, budget {LAST_PAIR_BUDGET}")
-        tally.check(w["ready"] == w["last_write_back"] + 1,
+        tally.check(handover == HANDOVER,
+                    f"read-out {n}: sums handed over {handover} clocks after the window-end "
+                    f"beat, expected {HANDOVER}")
+        tally.check(w["ready"] > w["last_write_back"],
                     f"read-out {n}: ready at {w['ready']}, last write-back at "
                     f"{w['last_write_back']}")
 
