@@ -6,6 +6,32 @@ yet built and weaknesses found so far. Each line gives the reason. A check that
 fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 ``make test``.
 
+Failing checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - issue
+     - reason
+   * - solve-cycles-constant
+     - SOLVE_CYCLES differs by one clock between solves with the same
+       participating beams (13,164 and 13,165 with beam 0 alone, 13,230 and
+       13,231 with both beams), which the specification calls a constant.
+       ``adapt_swap_last`` and ``adapt_abort`` see both values in one run since
+       the APB response was registered, which moved their accesses. The
+       adaptive checker prints the one-clock difference as KNOWN. The cause has
+       not been found.
+   * - solve-done-delay
+     - INT_STATUS.SOLVE_DONE read 0 in a read taken 5 cycles after the last
+       shadow write that SOLVE_CYCLES counts (``adapt_reconfig``, seed 1), where
+       the adaptive checker expects it set within 3 cycles. The next read, 35
+       cycles later, saw it set. The specification sets SOLVE_DONE at the end of
+       the solve and bounds status bits at 24 cycles after a port event, but does
+       not bound this delay for an internal event. A miss up to 24 cycles after
+       the last write prints KNOWN.
+
 Missed or unmeasured targets
 ----------------------------
 
@@ -45,11 +71,6 @@ Weaknesses
   testbench's C++ is compiled at -O0.
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
-* SOLVE_CYCLES differs by one clock between solves with the same participating
-  beams (13,230 and 13,231 with both beams, 13,164 and 13,165 with beam 0 alone).
-  The specification calls it a constant for a given set of beams, and the checker
-  compares solves only within one run, so no test fails on it. The cause has not
-  been found.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
