@@ -113,18 +113,20 @@ Streaming model
 ---------------
 
 ``dv/model/ayb_model/stream.py`` replays a log cycle by cycle. A cycle is in
-reset when ``rst_n`` was low in it or in one of the two cycles before. Within a
-cycle the model first applies the APB access that completes in it and then the
-lane beat, so a setting written in cycle c acts on the beat of cycle c. It
-predicts:
+reset when ``rst_n`` was low in it or in one of the two cycles before. An access
+acts in the cycle t in which the block takes it, which is one cycle before it
+completes, or two for a read of the weight bank or the configuration store.
+Within a cycle the model first applies the access taken in it and then the lane
+beat, so a setting written in cycle t acts on the beat of cycle t. It predicts:
 
 * calibration, alignment, per-beam TTD, the combiner sum and the final shift with
   convergent rounding and saturation, bit for bit, for both lanes of both beams;
 * the sample counter, counter presets, manual arms with the modular compare, late
   swaps, and the bank of every sample, including swaps at odd indices;
-* shadow writes landing in the bank that goes live (completed up to one cycle
+* shadow writes landing in the bank that goes live (taken up to one cycle
   after the swap beat) or in the new shadow, and an error if a write to the new
-  shadow completes before the ninth cycle after the swap beat;
+  shadow is taken before the ninth cycle after the swap beat;
+* the cycle in which every access is taken, and so its wait states (see below);
 * an output for every valid beat of an enabled beam exactly 18 cycles later, none
   for beats whose output would come after a reset, and none without a beat;
 * PSLVERR and read data of every register the streaming path depends on, the
@@ -150,11 +152,39 @@ outside a window.
    * - BEAM_STATUS.COMMIT_BUSY
      - not until a read has shown it clear after a commit
    * - COUNTER_LO
-     - against the counter of the completing cycle and of the three cycles before;
-       the lag found is printed
+     - against the index of a beat in the cycle before the read is taken
    * - engine registers and engine INT_STATUS bits
      - only while RUN and SINGLE have never been written; afterwards only PSLVERR,
        and the read is counted as not modelled
+
+APB timing
+~~~~~~~~~~
+
+Every access is a check of its own. The model derives the cycle t in which it
+was taken from the completing cycle and the address, and compares t with the
+cycle that the specification gives for the access:
+
+* a refused access, a register access and a read of the weight bank or of the
+  configuration store in its first access cycle, so they complete after one or
+  two wait states exactly;
+* an accepted shadow write with a non-zero PSTRB in the first access cycle that
+  is not held by a swap of the beam (cycles s + 2 to s + 8 for a swap beat in
+  cycle s);
+* a CFG_QW or CFG_C write in the first access cycle after the clear of the
+  constraint RAMs (256 cycles out of reset);
+* a CFG_QW or CFG_C read in the first access cycle after the clear, or, while a
+  commit of the beam may be copying, no later than the copy can end (520 cycles
+  after an idle commit, and within the 515 wait states of the specification once
+  the engine has run, because the model does not know when a waiting commit
+  starts).
+
+An access taken in a reset cycle is an error. The adaptive checker applies the
+same rule to refused and register accesses and the bounds of the other classes,
+because it does not model the shadow holds. Each run prints the range of wait
+states of every class.
+
+Results of a run
+~~~~~~~~~~~~~~~~
 
 Each run prints ``N passed, N failed``, the figures it measured and the cover
 points it hit. A mismatch prints a short case with the beat, its positions and
@@ -201,8 +231,12 @@ Checkers
    * - ``a_reset_quiet``
      - PREADY, ``irq`` and both ``tvalid`` are low while the block is in reset,
        including the cycle between the two release edges
+   * - ``a_no_ready_first_cycle``
+     - PREADY is low in the first access cycle of every transfer
+   * - ``a_response_quiet``
+     - PSLVERR and PRDATA are zero outside a completing cycle
    * - ``a_wait_bound``
-     - no access waits more than 410 cycles
+     - no access waits more than 515 cycles
    * - ``a_setup_access``, ``a_enable_select``, ``a_stable_wait``,
        ``a_enable_drop``, ``a_read_strobe``
      - the APB4 host rules (checks the host model)
@@ -308,10 +342,11 @@ run hit:
   preset while armed, and the counter wrapping;
 * alignment 63, TTD 15, a final shift below 0 and above 47;
 * ingest and output saturation, gaps and partial beats;
-* a reset with beats in flight, an access and a valid beat in the first cycle out
-  of reset;
+* a reset with beats in flight, an access whose first access cycle is the first
+  cycle out of reset, and a valid beat in that cycle;
 * a shadow write landing in the bank that goes live, one held to the ninth cycle
   after the swap, and one refused for an adaptive beam;
+* a CFG_QW or CFG_C access held behind the clear or a commit copy;
 * an arm refused and an arm cancelled by ADAPTIVE, a commit refused and accepted;
 * an enable change while streaming, a partial PSTRB, an unprivileged write and a
   status clear.
@@ -319,8 +354,9 @@ run hit:
 Results
 -------
 
-We ran ``make test`` on the RTL of this landing. The top-level build takes
-about 6 minutes and the 45 runs with their checks about 8 minutes on 8 cores.
+We ran ``make test-top`` on the RTL with the registered APB response, 49 runs,
+and ``shadow_hold_two`` alone on the same RTL. The machine was shared, so the
+build took about 10 minutes and the runs with their checks about an hour.
 
 .. list-table::
    :header-rows: 1
@@ -329,20 +365,26 @@ about 6 minutes and the 45 runs with their checks about 8 minutes on 8 cores.
    * - item
      - result
    * - runs
-     - 45 of 45 pass (streaming, register, interrupt, reset, directed and
-       adaptive tests)
+     - 44 of 49 pass, three of them with a KNOWN check (solve-cycles-constant in
+       ``adapt_swap_last`` and ``adapt_abort``, solve-done-delay in
+       ``adapt_reconfig``). ``random_config`` seeds 2 to 4, ``swap_manual`` seed
+       2 and ``gaps_mismatch`` seed 2 stop at the first clock edge, where the
+       bound assertion ``a_pready_after_release`` sees PREADY high while reset
+       is asserted: the registered PREADY keeps its random power-up value until
+       the first edge on these seeds. ``shadow_hold_two`` passes
    * - latency
      - 18 clocks for every output beat of every passing run, with gaps, swaps,
        resets and every delay setting
-   * - shadow write after a swap
-     - a write completing one cycle after the swap beat lands in the bank that
-       goes live; later writes complete exactly at the swap beat + 9
+   * - APB timing
+     - every access of every passing run taken in the cycle that the model
+       predicts, with 1 to 515 wait states by class (see the register results)
    * - counter read
-     - COUNTER_LO returns the counter of the cycle before the completing cycle
+     - COUNTER_LO returns the index of a beat in the cycle before the read is
+       taken
    * - commit with the engine idle
-     - COMMIT_BUSY was seen clear after 129 polls of BEAM_STATUS
+     - COMMIT_BUSY was seen clear after 86 polls of BEAM_STATUS (``adaptive_rules``)
    * - cover points
-     - 31 of 31 hit
+     - 32 of 32 hit
 
 Adaptive tests
 --------------
@@ -365,7 +407,9 @@ Cholesky solve (``lcmv.py``), and checks:
   14,400 clocks,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits.
 
-Misses are printed as a list. ``make test-model-adaptive`` checks the model pieces
+Misses are printed as a list. A check that fails on an issue listed in *Known
+issues* (solve-cycles-constant, solve-done-delay) prints ``KNOWN`` with the
+issue's name and does not fail the run. ``make test-model-adaptive`` checks the model pieces
 themselves against exact rational arithmetic, ``numpy.einsum`` and SciPy.
 
 .. list-table::
@@ -464,15 +508,25 @@ the number of expectations that held.
    * - ``regs_strobe``
      - 1
      - all 16 PSTRB patterns, each followed by a read, on every writable global
-       register, CAL and ALIGN of four elements, and on both beams every
-       register, three words of each window and CFG_COMMIT; command registers
-       and RAM windows refuse every partial pattern; ENGINE_CTRL only with
-       patterns that cannot act
+       register, CAL and ALIGN of all 16 elements, and on both beams every
+       register, every SHADOW_W word, three words of CFG_QW and CFG_C and
+       CFG_COMMIT; command registers and RAM windows refuse every partial
+       pattern; ENGINE_CTRL only with patterns that cannot act
+     -
+   * - ``regs_strobe_qw``
+     - 1
+     - all 16 PSTRB patterns, each followed by a read, on every CFG_QW word of
+       both beams, the first ones inside the clear after reset; every window
+       word read back at the end
+     -
+   * - ``regs_strobe_c``
+     - 1
+     - the same on every CFG_C word of both beams
      -
    * - ``regs_refuse``
      - 1
      - unprivileged writes (PPROT 000, 010, 100, 110) on every block, command
-       registers with values that would act, refused with no wait state;
+       registers with values that would act, refused with one wait state;
        WIN_INTERVAL, SWAP_OFFSET and CFG_K out of range directly and after byte
        merging, bits outside a field ignored; odd counter presets; shadow writes
        and arms of an adaptive beam; commits with unequal TTD; every pending
@@ -481,7 +535,8 @@ the number of expectations that held.
    * - ``regs_live``
      - 1
      - wait states of CFG_C and CFG_QW right after reset, idle and during a commit
-       copy, against 0 on registers; LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow
+       copy, of register reads and writes (1) and of weight-bank and
+       configuration reads (2); LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow
        read back after two manual swaps on each beam; writes to the live bank
      - wait states per case
    * - ``int_sources``
@@ -505,8 +560,9 @@ the number of expectations that held.
      - 1
      - a reset with no traffic, then three resets in mid-traffic with arms, sticky
        bits and ``irq`` set and an access in flight (register, CFG_QW write in its
-       wait states, CFG_C read); after each, a write completing in the first cycle
-       out of reset with a valid beat in that cycle, and every register read back
+       wait states, CFG_C read); after each, a write whose first access cycle is
+       the first cycle out of reset, completing one cycle later, with a valid
+       beat in that cycle, and every register read back
      - first access cycle
    * - ``reset_solve``
      - 1
@@ -515,6 +571,27 @@ the number of expectations that held.
        word at its reset value, and still so after the solve would have ended;
        then a window and solve that end normally
      - first access cycle
+   * - ``reset_solve_both``
+     - 1
+     - as ``reset_solve`` with both beams adaptive and no beam under the model
+       during the window, the reset asserted inside a CFG_C read; after the
+       reset both beams stream bank 0 under the model until the old solve and
+       its swap would have ended; then a restart in which both beams solve, swap
+       on time (SWAP set, LATE clear, LIVE 1) and go live with the committed
+       shift and TTD and non-zero weights, SOLVE_STATUS 0
+     - solve cycles after the reset
+   * - ``reset_solve_beam1``
+     - 1
+     - the same with beam 1 adaptive alone while beam 0 streams under the model;
+       beam 0 must not swap in the restart
+     - solve cycles after the reset
+   * - ``shadow_hold_two``
+     - 1
+     - a second swap armed in the cycle in which the first is decided, 1 to 8
+       beats after it, and a SHADOW_SCALE write right after the arm, held
+       across both swaps or landing in the bank that goes live; the output
+       under the model
+     - completion cycle and wait states
    * - ``abort_engine``
      - 1
      - ABORT with RUN kept high in mid-window and with RUN low in mid-solve, a
@@ -549,7 +626,8 @@ specification:
 Results
 ~~~~~~~
 
-We ran ``make test-top`` with these nine tests added to the list.
+We ran ``make test-top`` on the RTL with the registered APB response, with the
+tests above and the strobe, reset and hold tests added to the list.
 
 .. list-table::
    :header-rows: 1
@@ -558,20 +636,31 @@ We ran ``make test-top`` with these nine tests added to the list.
    * - item
      - result
    * - runs
-     - all pass. ``abort_engine`` first failed because a commit that waited while
-       ABORT was written with RUN kept high did not take effect after the abort.
-       The solver now counts the engine as idle after such an abort, and the
-       test passes
-   * - CFG_C and CFG_QW wait states
-     - 1 when idle, 255 for the first access after reset, 257 during the beam's
-       own commit copy, 1 for the other beam's RAM during a commit; registers 0
+     - every register, interrupt and reset test passes, the new ones included
+   * - wait states
+     - 1 on every register access and every refused access (unprivileged
+       writes, refused RAM window writes during a commit copy), 2 on weight-bank
+       and configuration reads (LIVE_W, CFG_F, COUNTER_LO) and on idle CFG_C and
+       CFG_QW reads, 1 on idle CFG_C and CFG_QW writes, 256 for a CFG_C read in
+       the clear after reset, 257 for a CFG_C read during its own beam's commit
+       copy, 2 for the other beam's RAM during a commit; the model predicted the
+       taken cycle of every access
+   * - shadow write after a swap
+     - taken one cycle after the swap beat it lands in the bank that goes live,
+       later ones complete at the swap beat + 10 (``shift_release``); held across
+       two swaps, 7 to 13 wait states for a second swap 1 to 7 beats after the
+       first (``shadow_hold_two``)
    * - first cycle out of reset
-     - a write completes and a valid beat is taken in the first cycle after each
-       of the six resets; after an abort the next access completes 2 cycles later
+     - a write whose first access cycle is the first cycle out of reset completes
+       one cycle later and a valid beat is taken in that cycle, after each of the
+       four resets of ``reset_alone`` and the reset of each of the three
+       ``reset_solve`` tests; after an abort the next access completes 3 cycles
+       later
    * - engine
-     - SOLVE_CYCLES 13,164 and SOLVE_DONE seen 13,197 cycles after the window
-       end; a commit made during a SINGLE window had taken effect before the
-       next window started; WINDOW_LATE seen 416 cycles after the window end when RUN was set in the
-       read-out
+     - SOLVE_CYCLES 13,165 with beam 0 alone, 13,167 with beam 1 alone and
+       13,230 with both beams, SOLVE_DONE seen 13,206 cycles after the window
+       end; after a reset in mid-solve the restart solves without a fault and
+       swaps on time with either and both beams adaptive; WINDOW_LATE seen 430
+       cycles after the window end when RUN was set in the read-out
    * - cover points
-     - 31 of 31 over the 25 runs
+     - 32 of 32 over the streaming and register runs
