@@ -41,14 +41,6 @@ Missed or unmeasured targets
 
    * - issue
      - reason
-   * - last-pair-budget
-     - The covariance estimator writes back the last snapshot pair 140 to 141
-       clocks after the window-end beat, against the plan's budget of 128
-       (``make test``, ``test-cov``). The last snapshot reaches the estimator six
-       cycles after the beat, and the one-port RAM needs 64 reads and 64 writes
-       with each write-back at least three clocks after its read, so about 136
-       clocks is the floor of this architecture. The adaptation target still holds
-       (13,232 of 14,400 clocks, ``test-top``).
    * - full-size synthesis
      - ``make synth`` has synthesized and timed ingest, pre-steering, the
        covariance estimator, the weight bank and the register file alone, each
@@ -67,21 +59,17 @@ Weaknesses
 * The CI run takes about 75 minutes on 8 cores, over the half-hour aim (lint, test
   and elab about 20 minutes, coverage about 20, formal 1, mutants about 30),
   because coverage and every top-level mutant row need their own Verilator build
-  of the whole design (5 to 8 minutes each). Verilator inlines every test task into one coroutine, so the
-  testbench's C++ is compiled at -O0.
+  of the whole design (5 to 8 minutes each).
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
 * Most top-level tests run on one seed.
-* The covariance unit test does not cover an abort during the read-out or during
-  the last pass, nor a reset in mid-traffic at unit level.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
   continuous assignment without ``?:`` and collects no toggle or expression
   coverage.
 * The formal proofs of the weight bank, the configuration store and the
-  covariance hand-over assume reset only at the start, and prove control
-  properties, not data contents.
+  covariance hand-over prove control properties, not data contents.

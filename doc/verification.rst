@@ -199,6 +199,14 @@ testbench (``wr``, ``rd``, ``arm``, ``load_shadow``, ``wait_index`` and the
 stream controls) and checks nothing itself except its own progress, such as a
 poll that must end. Anything it measures goes to the log with ``measure``.
 
+The test files are included in the body of the class ``ayb_tb_tests``, which
+extends the host class ``ayb_tb_host`` inside module ``ayb_tb``. Every task is
+therefore a class method and compiles to a C++ function of its own, and it reads
+and drives the module's signals, events and variables directly. A test file holds
+tasks, functions, local parameters and variables that only tasks use. An
+``always`` block, or a variable that one reads, is declared in ``ayb_tb.sv``
+instead.
+
 Adaptive tests use the same testbench and log. Their expected weights come from
 the adaptive model (``ayb_model.lcmv`` with ``fparith``, ``cov`` and
 ``solver``), which reads the same records. The streaming model leaves the engine
@@ -292,7 +300,7 @@ Test list
        and partial beats, LANE_MISMATCH and its clear, long gap bursts
      - latency
    * - ``reset_traffic``
-     - 1
+     - 1, 2
      - three resets in mid-traffic, each asserted inside an APB access phase; a
        read whose access phase is the first cycle out of reset, with a valid beat
        in that cycle; reset values afterwards
@@ -391,7 +399,13 @@ Adaptive tests
 
 The adaptive tests run on the same testbench. Their scenarios (array, interferers,
 constraints, loading) come from ``dv/model/ayb_model/scenario.py``, which writes
-stimulus and configuration files into ``$(BUILD)/tb/adaptive`` before the runs.
+stimulus and configuration files into ``$(BUILD)/tb/adaptive/seed<N>`` before
+the runs, one folder for each seed of an adaptive test in ``TB_TESTS``. Seed 1 is
+each case as listed. A later seed keeps the beams, powers and loading, draws new
+noise and tone phases, and moves every interferer by up to 3 degrees in theta and
+6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
+``adapt_sinr1`` and ``adapt_sinr2`` run on seeds 1 and 2, the other adaptive
+tests on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -409,8 +423,13 @@ Cholesky solve (``lcmv.py``), and checks:
 
 Misses are printed as a list. A check that fails on an issue listed in *Known
 issues* (solve-cycles-constant, solve-done-delay) prints ``KNOWN`` with the
-issue's name and does not fail the run. ``make test-model-adaptive`` checks the model pieces
-themselves against exact rational arithmetic, ``numpy.einsum`` and SciPy.
+issue's name and does not fail the run. ``make test-model-adaptive`` checks the
+model pieces themselves against exact rational arithmetic, ``numpy.einsum`` and
+SciPy. The solver model runs each factorization and substitution step on NumPy
+arrays of encodings, and the self-test also checks these array operators against
+the scalar ones bit for bit, including the exponent gap past which an addend no
+longer changes a sum. The checkers and the self-test run BLAS on one thread,
+because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -664,3 +683,51 @@ tests above and the strobe, reset and hold tests added to the list.
        cycles after the window end when RUN was set in the read-out
    * - cover points
      - 32 of 32 over the streaming and register runs
+
+Covariance estimator unit test
+------------------------------
+
+``make test-cov`` runs ``ayb_cov`` alone (``dv/unit/cov``). The testbench drives
+valid beats with gaps, one hashed snapshot vector per beat (full-scale corners in
+one window), the engine commands and a solver model that reads the rows of each
+hand-over in random order and at a random rate and then releases it. It logs
+every beat, command and estimator event. ``cov_expect.py`` replays the window rules
+of the interface specification on that log and rebuilds the sums of every window
+as exact integers with NumPy, so no expected value comes from the design.
+
+The scenario contains:
+
+* a single window with a counter preset and the counter wrap, RUN at the shortest
+  interval, a full-scale window and a release late enough to defer the next start;
+* an abort in the middle of a window, and SINGLE and RUN in the cases where they
+  are ignored;
+* an abort during a read-out after some rows were read, and aborts 7 and 111
+  cycles after the window-end pulse (early and late in the last pass), each
+  followed at once by a SINGLE window;
+* a reset in the middle of a RUN window, during a last pass and during a read-out,
+  each followed by a SINGLE write and a valid beat in the first cycle out of
+  reset.
+
+The script checks the window starts, the window ends with their counter index,
+the late starts and the window-active level. Every row read must equal the exact
+sum, arrive two cycles after its request and be read exactly once in a read-out
+that was released. While reset is asserted every estimator output must be low.
+The last write-back of every handed-over window must be at most 144 cycles after
+its window-end beat was on the ports, with the hand-over in the next cycle. The
+run fails unless each disturbance above happened and was followed by a window
+whose read-out completed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result (``make test-cov``, seed 7)
+   * - checks
+     - 1,454 pass, none fail
+   * - read-outs
+     - 12 handed over, 10 released, one cut by an abort and one by a reset;
+       every row read was exact
+   * - last pair
+     - last write-back 140 to 141 cycles after the window-end beat in all 12,
+       against 144

@@ -2,18 +2,24 @@
 """Check port logs of adaptive tests against the solver model and the LCMV reference."""
 
 import argparse
+import bisect
 import copy
 import os
 import sys
 import traceback
 
-import numpy as np
+# One BLAS thread per check. The checks run in parallel, and idle OpenBLAS
+# threads spinning on a loaded machine cost far more than the work they share.
+# It also keeps the double-precision figures independent of the core count.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
-from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, StreamModel, decode, is_ram,  # noqa: E402
-                              is_shadow, parse_log, rne, s16, sat16)
+from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamModel,  # noqa: E402
+                              decode, is_ram, is_shadow, parse_log, s16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -181,6 +187,7 @@ class Solve:
 class Checker:
     def __init__(self, log, scn):
         self.log = log
+        self.lanes = LaneTable(log)
         self.scn = scn
         self.passed = 0
         self.failed = 0
@@ -238,9 +245,7 @@ class Checker:
         self.single = False
         self.beams = [BeamState(), BeamState()]
         self.position = 0
-        self.raw = [[] for _ in range(16)]
-        self.aligned_re = [[] for _ in range(16)]
-        self.aligned_im = [[] for _ in range(16)]
+        self.ingest = Ingest(self.lanes)
         self.beats = {}  # cycle -> (position, index)
         self.window = None
         self.next_start = None  # valid beats until the next window start
@@ -488,21 +493,7 @@ class Checker:
     # LANES
     def take_beat(self, cycle, data):
         position = self.position
-        for e in range(16):
-            word = data >> (64 * e)
-            cal_i = s16(self.cal[e])
-            cal_q = s16(self.cal[e] >> 16)
-            for lane in range(2):
-                i_in = s16(word >> (32 * lane))
-                q_in = s16(word >> (32 * lane + 16))
-                re = sat16(rne(i_in * cal_i - q_in * cal_q, 14))
-                im = sat16(rne(i_in * cal_q + q_in * cal_i, 14))
-                self.raw[e].append((re, im))
-            for lane in range(2):
-                source = position + lane - self.align[e]
-                value = self.raw[e][source] if source >= 0 else (0, 0)
-                self.aligned_re[e].append(value[0])
-                self.aligned_im[e].append(value[1])
+        self.ingest.take(cycle, self.cal, self.align)
         index = self.counter
         self.beats[cycle] = (position, index)
 
@@ -677,8 +668,7 @@ class Checker:
                 self.event(REG["AYB_INT_BEAM0_FAULT"] + b, cycle)
 
     def window_sums(self, solve):
-        x_re = np.array(self.aligned_re, dtype=np.int64)
-        x_im = np.array(self.aligned_im, dtype=np.int64)
+        x_re, x_im = self.ingest.aligned()
         return cov.window_covariance(x_re, x_im, solve.start_position)
 
     # RUN
@@ -720,8 +710,7 @@ class Checker:
             "solves": self.solves,
             "reads": self.pending_reads,
             "status": self.status_expect,
-            "x": (np.array(self.aligned_re, dtype=np.int64),
-                  np.array(self.aligned_im, dtype=np.int64)),
+            "x": self.ingest.aligned(),
             "int_events": self.int_events,
             "int_clears": self.int_clears,
         }
@@ -820,6 +809,8 @@ class Checker:
             return
         # bank tag of every sample from the expected swaps, bank 0 first
         flip_at = sorted(((f["position"], f) for f in beam.flips), key=lambda item: item[0])
+        flip_positions = [fpos for fpos, _ in flip_at]
+        known = [flip["content"].known() for _, flip in flip_at]
         compared = 0
         mismatches = 0
         segments = {}
@@ -829,10 +820,10 @@ class Checker:
                 p = position + lane
                 bank = 0
                 content = None
-                for fpos, flip in flip_at:
-                    if fpos <= p:
-                        bank = flip["bank"]
-                        content = flip["content"]
+                last = bisect.bisect_right(flip_positions, p) - 1
+                if last >= 0:
+                    bank = flip_at[last][1]["bank"]
+                    content = flip_at[last][1]["content"]
                 seen_bank = tuser >> (2 * lane + 1) & 1
                 if seen_bank != bank:
                     mismatches += 1
@@ -840,7 +831,7 @@ class Checker:
                         self.check(False, f"beam {b} position {p} (output cycle {out_cycle}): "
                                    f"bank {seen_bank}, expected {bank}")
                     continue
-                if content is not None and content.known():
+                if content is not None and known[last]:
                     segments.setdefault(id(content), (content, []))[1].append(
                         (p, lane, out_cycle, tdata, tuser))
         for content, samples in segments.values():
@@ -976,16 +967,16 @@ def rne_array(values, shift):
 # STIMULUS FILES
 
 
-def generate(folder, names):
+def generate(folder, names, seed):
     for name in names:
-        meta = scenario.write_files(scenario.get(name), folder)
-        print(f"wrote {name}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
+        meta = scenario.write_files(scenario.get(name, seed), folder)
+        print(f"wrote {name} seed {seed}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
 
 
 def check(path, verbose):
     log = parse_log(path)
     name = TEST_CASES.get(log.test)
-    scn = scenario.get(name) if name else None
+    scn = scenario.get(name, log.seed) if name else None
     checker = Checker(log, scn)
     if scn is None:
         checker.check(False, f"test {log.test} has no adaptive scenario")
@@ -1017,9 +1008,10 @@ def main():
     parser.add_argument("--generate", metavar="FOLDER",
                         help="write stimulus and configuration files of the scenarios")
     parser.add_argument("--cases", nargs="*", default=None)
+    parser.add_argument("--seed", type=int, default=1, help="scenario seed of --generate")
     args = parser.parse_args()
     if args.generate:
-        generate(args.generate, args.cases or sorted(scenario.CASES))
+        generate(args.generate, args.cases or sorted(scenario.CASES), args.seed)
         return 0
     if not args.logs:
         print("FAIL: no log given")

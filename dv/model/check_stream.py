@@ -5,6 +5,9 @@ import sys
 import traceback
 from collections import Counter
 
+# One BLAS thread, as in the adaptive check that runs beside this one
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model.stream import COVER_POINTS, StreamModel, parse_log  # noqa: E402

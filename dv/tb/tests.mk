@@ -2,10 +2,9 @@ TB_BUILD := $(BUILD)/tb
 TB_BIN := $(TB_BUILD)/obj/ayb_tb
 TB_CHECKERS ?= $(wildcard dv/checkers/*.sv)
 TB_SOURCES := dv/tb/ayb_tb_pkg.sv $(TB_CHECKERS) dv/tb/ayb_tb.sv
-TB_JOBS ?= 2
+TB_JOBS ?= $(shell nproc)
 TB_PAR ?= $(shell nproc)
 ADAPT_DIR := $(TB_BUILD)/adaptive
-ADAPT_STAMP := $(ADAPT_DIR)/adapt_i3.info
 
 # test:seed
 TB_TESTS := \
@@ -16,12 +15,12 @@ TB_TESTS := \
 	beam_reconfig:1 \
 	saturation:1 \
 	gaps_mismatch:1 gaps_mismatch:2 \
-	reset_traffic:1 \
+	reset_traffic:1 reset_traffic:2 \
 	shift_release:1 \
 	counter_wrap:1 \
 	adaptive_rules:1
 TB_TESTS += \
-	adapt_sinr1:1 adapt_sinr2:1 adapt_sinr3:1 \
+	adapt_sinr1:1 adapt_sinr2:1 adapt_sinr3:1 adapt_sinr1:2 adapt_sinr2:2 \
 	adapt_time:1 adapt_kseq:1 \
 	adapt_fallback_qw:1 adapt_dead:1 adapt_full:1 \
 	adapt_swap_last:1 adapt_reset:1 adapt_abort:1 adapt_reconfig:1 \
@@ -31,12 +30,12 @@ TB_TESTS += regs_map:1 regs_strobe:1 regs_refuse:1 regs_live:1 int_sources:1 int
 TB_TESTS += round_floor:1 scale_strobe:1
 
 # Warnings do not stop this build: make lint holds the RTL to -Wall, and the
-# testbench build leaves them in build.log. Verilator inlines every test task
-# into one coroutine of some 300,000 lines, which takes gcc over 20 minutes at
-# -O1, so the C++ is compiled at -O0.
+# testbench build leaves them in build.log. The C++ is split into many files so
+# that the compile runs on every core.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ps/1ps --top-module ayb_tb -Irtl/include -Idv/tb -Wno-fatal \
-	-MAKEFLAGS OPT_FAST=-O0
+	--output-split 3000 --output-split-cfuncs 2000 \
+	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
 TEST_TARGETS += test-model-adaptive test-top
 
@@ -49,13 +48,17 @@ $(TB_BIN): $(TB_SOURCES) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.v' -o
 	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ayb_tb -F $(RTL_F) $(TB_SOURCES) \
 		> $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
-test-top: $(TB_BIN) $(ADAPT_STAMP)
+# one scenario folder per seed of an adaptive test
+ADAPT_SEEDS = $(sort $(foreach entry,$(filter adapt_%,$(TB_TESTS)),$(lastword $(subst :, ,$(entry)))))
+ADAPT_STAMPS = $(foreach seed,$(ADAPT_SEEDS),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info)
+
+test-top: $(TB_BIN) $(ADAPT_STAMPS)
 	$(PYTHON) dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
 		--adapt-dir $(ADAPT_DIR) --run-args '$(TB_RUN_ARGS)' -v $(TB_TESTS)
 
 # ADAPTIVE SCENARIOS
-$(ADAPT_STAMP): dv/model/ayb_model/scenario.py dv/model/check_adaptive.py
-	$(PYTHON) dv/model/check_adaptive.py --generate $(ADAPT_DIR)
+$(ADAPT_DIR)/seed%/adapt_i3.info: dv/model/ayb_model/scenario.py dv/model/check_adaptive.py
+	$(PYTHON) dv/model/check_adaptive.py --generate $(ADAPT_DIR)/seed$* --seed $*
 
 test-model-adaptive:
 	$(PYTHON) dv/model/test_model_adaptive.py
