@@ -23,6 +23,13 @@ Failing checks
        the APB response was registered, which moved their accesses. The
        adaptive checker prints the one-clock difference as KNOWN. The cause has
        not been found.
+   * - pready-power-up
+     - ``random_config`` seed 4 stops at the first clock edge, because the bound
+       assertion ``a_pready_after_release`` sees PREADY high while reset is
+       asserted. The registered PREADY keeps its random power-up value until
+       that edge on this seed, although reset has been low since 1 ps. The
+       assertion is a bound checker, so the run fails rather than printing
+       KNOWN.
    * - solve-done-delay
      - INT_STATUS.SOLVE_DONE read 0 in a read taken 5 cycles after the last
        shadow write that SOLVE_CYCLES counts (``adapt_reconfig``, seed 1), where

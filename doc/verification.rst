@@ -362,9 +362,9 @@ run hit:
 Results
 -------
 
-We ran ``make test-top`` on the RTL with the registered APB response, 49 runs,
-and ``shadow_hold_two`` alone on the same RTL. The machine was shared, so the
-build took about 10 minutes and the runs with their checks about an hour.
+We ran ``make test-top TB_PAR=4 TB_JOBS=4`` on the RTL with the registered APB
+response, 53 runs. The build took about a minute and the runs with their checks
+about 5 minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -373,19 +373,20 @@ build took about 10 minutes and the runs with their checks about an hour.
    * - item
      - result
    * - runs
-     - 44 of 49 pass, three of them with a KNOWN check (solve-cycles-constant in
+     - 52 of 53 pass, three of them with a KNOWN check (solve-cycles-constant in
        ``adapt_swap_last`` and ``adapt_abort``, solve-done-delay in
-       ``adapt_reconfig``). ``random_config`` seeds 2 to 4, ``swap_manual`` seed
-       2 and ``gaps_mismatch`` seed 2 stop at the first clock edge, where the
-       bound assertion ``a_pready_after_release`` sees PREADY high while reset
-       is asserted: the registered PREADY keeps its random power-up value until
-       the first edge on these seeds. ``shadow_hold_two`` passes
+       ``adapt_reconfig``). ``random_config`` seed 4 stops at the first clock
+       edge, where the bound assertion ``a_pready_after_release`` sees PREADY
+       high while reset is asserted: the registered PREADY keeps its random
+       power-up value until that edge. In an earlier build the same happened on
+       ``random_config`` seeds 2 and 3, ``swap_manual`` seed 2 and
+       ``gaps_mismatch`` seed 2
    * - latency
      - 18 clocks for every output beat of every passing run, with gaps, swaps,
        resets and every delay setting
    * - APB timing
      - every access of every passing run taken in the cycle that the model
-       predicts, with 1 to 515 wait states by class (see the register results)
+       predicts; 1 to 257 wait states seen (see the register results)
    * - counter read
      - COUNTER_LO returns the index of a beat in the cycle before the read is
        taken
