@@ -396,6 +396,10 @@ response to the constraint vector c_j equal to conj(f_j).
 
 SOLVE_DONE is set at the end of every solve, also when no beam took part or every
 result was discarded. The cause field of a beam that did not take part reads 0.
+SOLVE_STATUS, SOLVE_CYCLES and INT_STATUS.SOLVE_DONE take the values of a solve
+together, no later than 8 cycles after the cycle that SOLVE_CYCLES counts to
+(below). A read taken in those 8 cycles can return the values before or after
+the solve, and a read taken later returns the new ones.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
 the ports to the cycle of the last shadow write of that solve. With no beam taking
