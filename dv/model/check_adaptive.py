@@ -34,10 +34,10 @@ STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not c
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
 LATE_SPREAD = 300  # clocks by which one beam's result may precede the last write
-EVENT_DELAY = 24  # clocks from an event to its status bit
+SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
 
 # Checks that fail on a listed known issue: reported, not counted as failures
-KNOWN_ISSUES = {"solve-cycles-constant", "solve-done-delay"}
+KNOWN_ISSUES = set()
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -228,6 +228,20 @@ class Checker:
                 self.cycle_reads.append((cycle, access["rdata"]))
         return self.cycle_reads[0][1] if self.cycle_reads else None
 
+    def shorten_solve(self, solve, cycle):
+        """Move the end of a solve that a beam left to the SOLVE_CYCLES read later.
+
+        How much earlier the solve ends depends on when the beam left, which the
+        specification leaves open, and check_solve_cycles bounds the value read.
+        """
+        done = solve.end_cycle + self.solve_length(solve.end_cycle)
+        if done <= cycle:
+            return
+        solve.done_cycle = done
+        for beam in self.beams:
+            if beam.auto is not None and beam.auto["solve"] is solve:
+                beam.auto["ready"] = done
+
     def solve_length(self, end_cycle):
         """SOLVE_CYCLES of the solve whose window ended in that cycle, as read later."""
         for cycle, value in self.cycle_reads:
@@ -406,6 +420,7 @@ class Checker:
                         solve.participants = [p for p in solve.participants if p != b]
                         beam.banks[1 - beam.live].forget()
                         discard = True
+                        self.shorten_solve(solve, cycle)
                 if discard:
                     self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, 24)
             beam.enable = data & 1
@@ -626,7 +641,7 @@ class Checker:
                     cycle == solve.end_cycle + 2:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
                 solve.end_participants = tuple(solve.participants)
-                solve.done_cycle = solve.end_cycle + self.solve_length(solve.end_cycle)
+                solve.done_cycle = solve.end_cycle + SOLVE_CYCLES[solve.end_participants]
                 self.compute_solve(solve)
             # last result written
             if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
@@ -862,18 +877,19 @@ class Checker:
         for cycle, addr, access in epoch["reads"]:
             seen = access["rdata"]
             if addr == REG["AYB_REG_SOLVE_STATUS"]:
-                done = [(c, word) for c, word in status if c <= cycle - STATE_WINDOW]
-                near = [c for c, _ in status if abs(c - cycle) < STATE_WINDOW]
-                if near:
-                    continue
-                expected = done[-1][1] if done else 0
-                self.check(seen == expected, f"SOLVE_STATUS read in cycle {cycle}: "
-                           f"0x{seen:08x}, expected 0x{expected:08x}")
+                done = [word for c, word in status if c + SOLVE_UPDATE < cycle]
+                allowed = [done[-1] if done else 0]
+                allowed += [word for c, word in status if c < cycle <= c + SOLVE_UPDATE]
+                expected = " or ".join(f"0x{word:08x}" for word in allowed)
+                self.check(seen in allowed, f"SOLVE_STATUS read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected {expected}")
             elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
-                done = [s for s in solves if s.done_cycle is not None and not s.aborted and
-                        s.done_cycle + STATE_WINDOW <= cycle]
-                if done:
-                    self.check_solve_cycles(cycle, seen, done[-1])
+                finished = [s for s in solves if s.done_cycle is not None and not s.aborted]
+                done = [s for s in finished if s.done_cycle + SOLVE_UPDATE < cycle]
+                allowed = [done[-1] if done else None]
+                allowed += [s for s in finished
+                            if s.done_cycle < cycle <= s.done_cycle + SOLVE_UPDATE]
+                self.check_solve_cycles(cycle, seen, allowed)
             elif addr == REG["AYB_REG_WIN_END_LO"]:
                 ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
                 if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
@@ -886,31 +902,42 @@ class Checker:
             elif addr >= BEAM_BASE:
                 self.check_beam_read(cycle, addr, seen, epoch)
 
-    def check_solve_cycles(self, cycle, seen, solve):
-        """SOLVE_CYCLES of the last finished solve against the specified value of its beams.
+    def check_solve_cycles(self, cycle, seen, allowed):
+        """SOLVE_CYCLES against the specified value of the beams of a finished solve.
 
-        A beam that leaves during the solve shortens the write phase by an amount
-        that depends on when it left, so the value is then only checked against
-        the range between the two sets' values. If no beam stayed, the last write
-        may belong to a beam that left, and only the upper end is checked.
+        Every entry of allowed is a solve whose value the read may return, None
+        standing for the reset value. A beam that leaves during the solve shortens
+        the write phase by an amount that depends on when it left, so the value is
+        then only checked against the range between the two sets' values. If no
+        beam stayed, the last write may belong to a beam that left, and only the
+        upper end is checked.
         """
-        start = solve.end_participants
-        now = tuple(solve.participants)
         self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
-        if now == start:
-            expected = SOLVE_CYCLES[start]
-            self.check(seen == expected, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, "
-                       f"specified {expected} for beams {list(start)} taking part")
-            if seen not in self.cycles_by_set.setdefault(start, set()):
-                self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
-                            f"specified {expected}")
-            self.cycles_by_set[start].add(seen)
-        else:
-            low = SOLVE_CYCLES[now] if now else 0
-            high = SOLVE_CYCLES[start]
-            self.check(low <= seen <= high, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, "
-                       f"outside {low} to {high} for beams {list(start)} of which "
-                       f"{list(now)} stayed")
+        ranges = []
+        for solve in allowed:
+            if solve is None:
+                ranges.append((0, 0, "the reset value"))
+                continue
+            start = solve.end_participants
+            now = tuple(solve.participants)
+            if now == start:
+                expected = SOLVE_CYCLES[start]
+                ranges.append((expected, expected,
+                               f"specified for beams {list(start)} taking part"))
+                if len(allowed) == 1:
+                    if seen not in self.cycles_by_set.setdefault(start, set()):
+                        self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
+                                    f"specified {expected}")
+                    self.cycles_by_set[start].add(seen)
+            else:
+                low = SOLVE_CYCLES[now] if now else 0
+                ranges.append((low, SOLVE_CYCLES[start], f"for beams {list(start)} of which "
+                               f"{list(now)} stayed"))
+        expected = " or ".join(f"{low}" if low == high else f"{low} to {high}"
+                               for low, high, _ in ranges)
+        reasons = ", ".join(reason for _, _, reason in ranges)
+        self.check(any(low <= seen <= high for low, high, _ in ranges),
+                   f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected {expected} ({reasons})")
 
     def check_int_status(self, cycle, seen, epoch):
         """Engine status bits whose events the model times, outside their windows."""
@@ -918,18 +945,27 @@ class Checker:
             clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1 and c < cycle]
             since = clears[-1] if clears else -1
             events = [(c, w) for b, c, w in epoch["int_events"] if b == bit]
+            case = f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}"
+            if bit == REG["AYB_INT_SOLVE_DONE"]:
+                self.check_solve_done(cycle, seen >> bit & 1, since, events, case)
+                continue
             if any(abs(c - cycle) <= w or abs(c - since) <= w for c, w in events):
                 continue
             expected = any(since < c < cycle for c, _ in events)
-            case = f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}, " \
-                f"expected {int(expected)}"
-            if bit == REG["AYB_INT_SOLVE_DONE"] and expected and \
-                    any(0 <= cycle - c <= EVENT_DELAY for c, _ in events):
-                delay = min(cycle - c for c, _ in events if c <= cycle)
-                self.check_known("solve-done-delay", (seen >> bit & 1) == expected,
-                                 f"{case} (last shadow write {delay} cycles before)")
-            else:
-                self.check((seen >> bit & 1) == expected, case)
+            self.check((seen >> bit & 1) == expected, f"{case}, expected {int(expected)}")
+
+    def check_solve_done(self, cycle, value, since, events, case):
+        """SOLVE_DONE against the solve update rule of the specification.
+
+        The bit is set in a cycle from the counted cycle c to c + SOLVE_UPDATE,
+        so a read in that span and a clear in it can go either way.
+        """
+        certain = any(since < c and c + SOLVE_UPDATE < cycle for c, _ in events)
+        possible = any(c < cycle and since <= c + SOLVE_UPDATE for c, _ in events)
+        if certain:
+            self.check(value == 1, f"{case}, expected 1")
+        elif not possible:
+            self.check(value == 0, f"{case}, expected 0")
 
     def check_beam_read(self, cycle, addr, seen, epoch):
         b = addr // BEAM_BASE - 1
