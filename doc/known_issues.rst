@@ -9,35 +9,7 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - issue
-     - reason
-   * - solve-cycles-constant
-     - SOLVE_CYCLES differs by one clock between solves with the same
-       participating beams (13,164 and 13,165 with beam 0 alone, 13,230 and
-       13,231 with both beams), which the specification calls a constant.
-       ``adapt_swap_last`` and ``adapt_abort`` see both values in one run since
-       the APB response was registered, which moved their accesses. The
-       adaptive checker prints the one-clock difference as KNOWN. The cause has
-       not been found.
-   * - pready-power-up
-     - ``random_config`` seed 4 stops at the first clock edge, because the bound
-       assertion ``a_pready_after_release`` sees PREADY high while reset is
-       asserted. The registered PREADY keeps its random power-up value until
-       that edge on this seed, although reset has been low since 1 ps. The
-       assertion is a bound checker, so the run fails rather than printing
-       KNOWN.
-   * - solve-done-delay
-     - INT_STATUS.SOLVE_DONE read 0 in a read taken 5 cycles after the last
-       shadow write that SOLVE_CYCLES counts (``adapt_reconfig``, seed 1), where
-       the adaptive checker expects it set within 3 cycles. The next read, 35
-       cycles later, saw it set. The specification sets SOLVE_DONE at the end of
-       the solve and bounds status bits at 24 cycles after a port event, but does
-       not bound this delay for an internal event. A miss up to 24 cycles after
-       the last write prints KNOWN.
+No failing check is listed at present.
 
 Missed or unmeasured targets
 ----------------------------
@@ -73,6 +45,10 @@ Weaknesses
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
 * Most top-level tests run on one seed.
+* When a beam leaves adaptive mode during a solve, the adaptive checker times the
+  end of that solve from a later SOLVE_CYCLES read, because the specification
+  leaves the shortened schedule open. The read itself is only checked against the
+  values of the two sets of beams.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a

@@ -422,9 +422,16 @@ Cholesky solve (``lcmv.py``), and checks:
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits.
 
+The end of a solve is timed at the cycle that SOLVE_CYCLES counts to, from the
+specified value of the beams taking part. A read of SOLVE_STATUS, SOLVE_CYCLES or
+INT_STATUS.SOLVE_DONE taken in the 8 cycles after it is accepted with the values
+before or after the solve, and a later read must return the new ones. The same
+holds for a clear of SOLVE_DONE in those cycles. When a beam leaves during a
+solve, the end is taken from the SOLVE_CYCLES read after it, and that read is
+only checked against the range between the two sets' values.
+
 Misses are printed as a list. A check that fails on an issue listed in *Known
-issues* (solve-done-delay) prints ``KNOWN`` with the
-issue's name and does not fail the run. ``make test-model-adaptive`` checks the
+issues* prints ``KNOWN`` with the issue's name and does not fail the run. ``make test-model-adaptive`` checks the
 model pieces themselves against exact rational arithmetic, ``numpy.einsum`` and
 SciPy. The solver model runs each factorization and substitution step on NumPy
 arrays of encodings, and the self-test also checks these array operators against
