@@ -363,8 +363,9 @@ Results
 -------
 
 We ran ``make test-top TB_PAR=4 TB_JOBS=4`` on the RTL with the registered APB
-response, 53 runs. The build took about a minute and the runs with their checks
-about 5 minutes on a shared machine.
+response and the constant SOLVE_CYCLES, 53 runs, with the adaptive checker
+following the specified solve status update. The build took about a minute and
+the runs with their checks about 2 minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -373,14 +374,10 @@ about 5 minutes on a shared machine.
    * - item
      - result
    * - runs
-     - 52 of 53 pass, three of them with a KNOWN check (solve-cycles-constant in
-       ``adapt_swap_last`` and ``adapt_abort``, solve-done-delay in
-       ``adapt_reconfig``). ``random_config`` seed 4 stops at the first clock
-       edge, where the bound assertion ``a_pready_after_release`` sees PREADY
-       high while reset is asserted: the registered PREADY keeps its random
-       power-up value until that edge. In an earlier build the same happened on
-       ``random_config`` seeds 2 and 3, ``swap_manual`` seed 2 and
-       ``gaps_mismatch`` seed 2
+     - 53 of 53 pass, none with a KNOWN check. ``random_config`` seed 4, which
+       earlier stopped at the first clock edge in the bound PREADY reset check,
+       passes since the bound checkers start their reset checks at the second
+       clock in reset
    * - latency
      - 18 clocks for every output beat of every passing run, with gaps, swaps,
        resets and every delay setting
