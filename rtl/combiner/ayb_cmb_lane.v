@@ -1,16 +1,18 @@
 // Combiner datapath of one beam and lane: weight select, products, adder tree, scaling.
-module ayb_cmb_lane (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          pst_tag_s6,
-    input  wire [2047:0] pst_win_s6,
-    input  wire [2047:0] wb_weights0,
-    input  wire [2047:0] wb_weights1,
-    input  wire [  11:0] wb_scale0,
-    input  wire [  11:0] wb_scale1,
-    output wire          cmb_tag_s17,
-    output wire [  31:0] cmb_sample_s17,
-    output wire          cmb_sat_s17
+module ayb_cmb_lane #(
+    parameter integer NUM_DOF = 64  // fewer only in layout trials
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  pst_tag_s6,
+    input  wire [32*NUM_DOF-1:0] pst_win_s6,
+    input  wire [32*NUM_DOF-1:0] wb_weights0,
+    input  wire [32*NUM_DOF-1:0] wb_weights1,
+    input  wire [          11:0] wb_scale0,
+    input  wire [          11:0] wb_scale1,
+    output wire                  cmb_tag_s17,
+    output wire [          31:0] cmb_sample_s17,
+    output wire                  cmb_sat_s17
 );
 
   // Waiver: the shared header holds constants for every unit, so most are unused here.
@@ -18,7 +20,7 @@ module ayb_cmb_lane (
   `include "ayb_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VEC_W = AYB_NUM_DOF * AYB_CPLX_W;
+  localparam integer VEC_W = NUM_DOF * AYB_CPLX_W;
   localparam integer LEAF_W = AYB_PROD_W + 1;
   localparam integer LEAVES = 2 * AYB_NUM_DOF;  // real parts, then imaginary parts
   localparam integer DIFF_W = AYB_SHIFT_W + 2;
@@ -66,7 +68,7 @@ module ayb_cmb_lane (
 
   genvar i;
   generate
-    for (i = 0; i < AYB_NUM_DOF; i = i + 1) begin : g_dof
+    for (i = 0; i < NUM_DOF; i = i + 1) begin : g_dof
       wire signed [AYB_WEIGHT_W-1:0] cmb_w_re = cmb_weights_s7[AYB_CPLX_W*i+:AYB_WEIGHT_W];
       wire signed [AYB_WEIGHT_W-1:0] cmb_w_im =
           cmb_weights_s7[AYB_CPLX_W*i+AYB_WEIGHT_W+:AYB_WEIGHT_W];
@@ -95,6 +97,12 @@ module ayb_cmb_lane (
 
       assign cmb_leaf_s9[LEAF_W*i+:LEAF_W] = cmb_re_s9;
       assign cmb_leaf_s9[LEAF_W*(AYB_NUM_DOF+i)+:LEAF_W] = cmb_im_s9;
+    end
+
+    // Leaves past NUM_DOF are zero, so the tree keeps its full-size depth.
+    for (i = NUM_DOF; i < AYB_NUM_DOF; i = i + 1) begin : g_unused
+      assign cmb_leaf_s9[LEAF_W*i+:LEAF_W] = {LEAF_W{1'b0}};
+      assign cmb_leaf_s9[LEAF_W*(AYB_NUM_DOF+i)+:LEAF_W] = {LEAF_W{1'b0}};
     end
   endgenerate
 

@@ -1,19 +1,21 @@
 // Space-time combiner of both beams and the AXI4-Stream output registers.
-module ayb_combiner (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   1:0] pst_bvalid_s6,
-    input  wire [   3:0] pst_tag_s6,
-    input  wire [8191:0] pst_win_s6,
-    input  wire [8191:0] wb_weights,
-    input  wire [  47:0] wb_scale,
-    output wire          beam0_tvalid,
-    output wire [  63:0] beam0_tdata,
-    output wire [   3:0] beam0_tuser,
-    output wire          beam1_tvalid,
-    output wire [  63:0] beam1_tdata,
-    output wire [   3:0] beam1_tuser,
-    output reg  [   1:0] cmb_overflow_evt
+module ayb_combiner #(
+    parameter integer NUM_DOF = 64  // fewer only in layout trials
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [            1:0] pst_bvalid_s6,
+    input  wire [            3:0] pst_tag_s6,
+    input  wire [128*NUM_DOF-1:0] pst_win_s6,
+    input  wire [128*NUM_DOF-1:0] wb_weights,
+    input  wire [           47:0] wb_scale,
+    output wire                   beam0_tvalid,
+    output wire [           63:0] beam0_tdata,
+    output wire [            3:0] beam0_tuser,
+    output wire                   beam1_tvalid,
+    output wire [           63:0] beam1_tdata,
+    output wire [            3:0] beam1_tuser,
+    output reg  [            1:0] cmb_overflow_evt
 );
 
   // Waiver: the shared header holds constants for every unit, so most are unused here.
@@ -21,7 +23,7 @@ module ayb_combiner (
   `include "ayb_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VEC_W = AYB_NUM_DOF * AYB_CPLX_W;
+  localparam integer VEC_W = NUM_DOF * AYB_CPLX_W;
   localparam integer SCALE_W = AYB_SHIFT_W + AYB_EXP_W;
   localparam integer USER_W = 2 * AYB_NUM_LANE;
   localparam integer VALID_STAGES = 11;  // s7 to s17
@@ -53,7 +55,9 @@ module ayb_combiner (
       wire [  AYB_BEAT_W-1:0] cmb_beat_s17;
 
       for (l = 0; l < AYB_NUM_LANE; l = l + 1) begin : g_lane
-        ayb_cmb_lane u_lane (
+        ayb_cmb_lane #(
+            .NUM_DOF(NUM_DOF)
+        ) u_lane (
             .clk           (clk),
             .rst_n         (rst_n),
             .pst_tag_s6    (pst_tag_s6[AYB_NUM_LANE*b+l]),

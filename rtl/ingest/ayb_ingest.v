@@ -1,16 +1,18 @@
 // Element ingest: input register, per element calibration and alignment delay.
-module ayb_ingest (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [  15:0] elem_valid,
-    input  wire [1023:0] elem_data,
-    input  wire [ 511:0] reg_cal,
-    input  wire [  95:0] reg_align,
-    output reg           ing_beat_valid_s1,
-    output reg           ing_mismatch_s1,
-    output wire [  15:0] ing_sat_evt,
-    output reg           ing_valid_s5,
-    output wire [1023:0] ing_data_s5
+module ayb_ingest #(
+    parameter integer NUM_ELEM = 16  // fewer only in layout trials
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [   NUM_ELEM-1:0] elem_valid,
+    input  wire [64*NUM_ELEM-1:0] elem_data,
+    input  wire [32*NUM_ELEM-1:0] reg_cal,
+    input  wire [ 6*NUM_ELEM-1:0] reg_align,
+    output reg                    ing_beat_valid_s1,
+    output reg                    ing_mismatch_s1,
+    output wire [   NUM_ELEM-1:0] ing_sat_evt,
+    output reg                    ing_valid_s5,
+    output wire [64*NUM_ELEM-1:0] ing_data_s5
 );
 
   // Waiver: the shared header holds constants for every unit, so most are unused here.
@@ -18,8 +20,8 @@ module ayb_ingest (
   `include "ayb_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer DATA_W = AYB_NUM_ELEM * AYB_BEAT_W;
-  localparam integer ALIGN_ALL_W = AYB_NUM_ELEM * AYB_ALIGN_W;
+  localparam integer DATA_W = NUM_ELEM * AYB_BEAT_W;
+  localparam integer ALIGN_ALL_W = NUM_ELEM * AYB_ALIGN_W;
 
   // INPUT REGISTER
   reg [DATA_W-1:0] ing_data_s1;
@@ -73,7 +75,7 @@ module ayb_ingest (
   genvar e;
   genvar l;
   generate
-    for (e = 0; e < AYB_NUM_ELEM; e = e + 1) begin : g_elem
+    for (e = 0; e < NUM_ELEM; e = e + 1) begin : g_elem
       wire [  AYB_BEAT_W-1:0] ing_beat_s4;
       wire [AYB_NUM_LANE-1:0] ing_sat_s4;
 

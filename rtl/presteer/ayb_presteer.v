@@ -1,17 +1,19 @@
 // Pre-steering: per element tapped line and 4-tap windows at each beam's TTD.
-module ayb_presteer (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ing_valid_s5,
-    input  wire [1023:0] ing_data_s5,
-    input  wire [   3:0] wb_tag_s5,
-    input  wire [   1:0] wb_bvalid_s5,
-    input  wire [ 255:0] wb_ttd,
-    output reg           pst_valid_s6,
-    output reg  [   1:0] pst_bvalid_s6,
-    output reg  [   3:0] pst_tag_s6,
-    output wire [8191:0] pst_win_s6,
-    output wire [2047:0] pst_cov_win_s6
+module ayb_presteer #(
+    parameter integer NUM_ELEM = 16  // fewer only in layout trials
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    ing_valid_s5,
+    input  wire [ 64*NUM_ELEM-1:0] ing_data_s5,
+    input  wire [             3:0] wb_tag_s5,
+    input  wire [             1:0] wb_bvalid_s5,
+    input  wire [ 16*NUM_ELEM-1:0] wb_ttd,
+    output reg                     pst_valid_s6,
+    output reg  [             1:0] pst_bvalid_s6,
+    output reg  [             3:0] pst_tag_s6,
+    output wire [512*NUM_ELEM-1:0] pst_win_s6,
+    output wire [128*NUM_ELEM-1:0] pst_cov_win_s6
 );
 
   // Waiver: the shared header holds constants for every unit, so most are unused here.
@@ -23,8 +25,8 @@ module ayb_presteer (
   localparam integer HIST_W = HIST_LEN * AYB_CPLX_W;
   localparam integer TAPS_W = AYB_PST_DEPTH * AYB_CPLX_W;
   localparam integer WIN_W = AYB_NUM_TAP * AYB_CPLX_W;  // one element's window
-  localparam integer BANK_TTD_W = AYB_NUM_ELEM * AYB_TTD_W;
-  localparam integer BEAM_WIN_W = AYB_NUM_DOF * AYB_CPLX_W;
+  localparam integer BANK_TTD_W = NUM_ELEM * AYB_TTD_W;
+  localparam integer BEAM_WIN_W = NUM_ELEM * WIN_W;
   localparam integer TAP_IDX_W = AYB_TTD_W + 1;
 
   // CONTROL
@@ -47,7 +49,7 @@ module ayb_presteer (
   genvar b;
   genvar l;
   generate
-    for (e = 0; e < AYB_NUM_ELEM; e = e + 1) begin : g_elem
+    for (e = 0; e < NUM_ELEM; e = e + 1) begin : g_elem
       reg  [HIST_W-1:0] pst_line;
       wire [TAPS_W-1:0] pst_taps;
 
