@@ -1,5 +1,7 @@
 // Covariance estimator: snapshot capture, paired accumulation in one-port RAM and read-out.
-module ayb_cov (
+module ayb_cov #(
+    parameter integer NUM_MAC = 33  // fewer only in layout trials
+) (
     input  wire          clk,
     input  wire          rst_n,
     input  wire          ing_beat_valid_s1,
@@ -271,7 +273,7 @@ module ayb_cov (
 
   genvar s;
   generate
-    for (s = 0; s < AYB_NUM_MAC; s = s + 1) begin : g_mac
+    for (s = 0; s < NUM_MAC; s = s + 1) begin : g_mac
       wire cov_pair_zero_p2;
 
       if (s == HALF_MAC) begin : g_half
@@ -294,6 +296,11 @@ module ayb_cov (
           .cov_old_word     (cov_ram_rdata[ENTRY_W*s+:ENTRY_W]),
           .cov_sum_p5       (cov_sum_p5[ENTRY_W*s+:ENTRY_W])
       );
+    end
+
+    // Entries past NUM_MAC are written as zero.
+    for (s = NUM_MAC; s < AYB_NUM_MAC; s = s + 1) begin : g_unused
+      assign cov_sum_p5[ENTRY_W*s+:ENTRY_W] = {ENTRY_W{1'b0}};
     end
   endgenerate
 

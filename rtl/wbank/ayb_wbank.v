@@ -1,50 +1,52 @@
 // Weight bank: sample counter, double-buffered banks per beam and their host port.
-module ayb_wbank (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ing_beat_valid_s1,
-    input  wire [   1:0] reg_beam_enable,
-    input  wire [   1:0] reg_beam_adaptive,
-    input  wire [  14:0] reg_swap_offset,
-    input  wire          reg_abort,
+module ayb_wbank #(
+    parameter integer NUM_DOF = 64  // fewer only in layout trials
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   ing_beat_valid_s1,
+    input  wire [            1:0] reg_beam_enable,
+    input  wire [            1:0] reg_beam_adaptive,
+    input  wire [           14:0] reg_swap_offset,
+    input  wire                   reg_abort,
     // HOST PORT
-    input  wire          reg_wb_sel,
-    input  wire          reg_wb_write,
+    input  wire                   reg_wb_sel,
+    input  wire                   reg_wb_write,
     // Waiver: address bits 1:0 are ignored, as on APB.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  15:0] reg_wb_addr,
+    input  wire [           15:0] reg_wb_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  31:0] reg_wb_wdata,
-    input  wire [   3:0] reg_wb_strb,
-    output wire          wb_reg_ready,
-    output wire          wb_reg_err,
-    output wire [  31:0] wb_reg_rdata,
+    input  wire [           31:0] reg_wb_wdata,
+    input  wire [            3:0] reg_wb_strb,
+    output wire                   wb_reg_ready,
+    output wire                   wb_reg_err,
+    output wire [           31:0] wb_reg_rdata,
     // ADAPTIVE ENGINE
-    input  wire          cov_win_end_s2,
-    input  wire          sol_wb_we,
-    input  wire          sol_wb_beam,
-    input  wire          sol_wb_meta,
-    input  wire [   5:0] sol_wb_addr,
-    input  wire [  31:0] sol_wb_wdata,
-    input  wire [  63:0] sol_wb_ttd,
-    input  wire [   1:0] sol_wb_done,
-    output wire [   1:0] wb_sol_hold,
+    input  wire                   cov_win_end_s2,
+    input  wire                   sol_wb_we,
+    input  wire                   sol_wb_beam,
+    input  wire                   sol_wb_meta,
+    input  wire [            5:0] sol_wb_addr,
+    input  wire [           31:0] sol_wb_wdata,
+    input  wire [           63:0] sol_wb_ttd,
+    input  wire [            1:0] sol_wb_done,
+    output wire [            1:0] wb_sol_hold,
     // STREAM
-    output reg  [  47:0] wb_count,
-    output reg  [   3:0] wb_tag_s5,
-    output reg  [   1:0] wb_bvalid_s5,
-    output wire [ 255:0] wb_ttd,
-    output wire [8191:0] wb_weights,
-    output wire [  47:0] wb_scale,
+    output reg  [           47:0] wb_count,
+    output reg  [            3:0] wb_tag_s5,
+    output reg  [            1:0] wb_bvalid_s5,
+    output wire [          255:0] wb_ttd,
+    output wire [128*NUM_DOF-1:0] wb_weights,
+    output wire [           47:0] wb_scale,
     // STATUS AND EVENTS
-    output wire [   1:0] wb_live,
-    output wire [   1:0] wb_armed,
-    output wire [   1:0] wb_auto_pending,
-    output wire [   1:0] wb_shadow_busy,
-    output wire [   1:0] wb_swap_evt,
-    output wire [   1:0] wb_late_evt,
-    output wire [   1:0] wb_discard_evt,
-    output wire [   1:0] wb_arm_cancel_evt
+    output wire [            1:0] wb_live,
+    output wire [            1:0] wb_armed,
+    output wire [            1:0] wb_auto_pending,
+    output wire [            1:0] wb_shadow_busy,
+    output wire [            1:0] wb_swap_evt,
+    output wire [            1:0] wb_late_evt,
+    output wire [            1:0] wb_discard_evt,
+    output wire [            1:0] wb_arm_cancel_evt
 );
 
   // Waiver: the shared headers hold constants for every unit, so most are unused here.
@@ -57,7 +59,7 @@ module ayb_wbank (
   localparam integer HOLD_W = AYB_CNT_W - AYB_APB_DATA_W;  // COUNTER_HI and ARM_HI
   localparam integer SCALE_W = AYB_SHIFT_W + AYB_EXP_W;
   localparam integer BANK_TTD_W = AYB_NUM_ELEM * AYB_TTD_W;
-  localparam integer BANK_W = AYB_NUM_DOF * AYB_CPLX_W;
+  localparam integer BANK_W = NUM_DOF * AYB_CPLX_W;
   localparam integer TAG_W = AYB_NUM_BEAM * AYB_NUM_LANE;
   localparam integer BLOCK_LSB = 12;  // beam block b + 1 in address bits 15:12
   localparam integer WINDOW_LSB = 8;
@@ -251,7 +253,9 @@ module ayb_wbank (
         localparam integer SLOT = 2 * b + k;
         wire wb_is_shadow = wb_live[b] != k;
 
-        ayb_wbank_store u_store (
+        ayb_wbank_store #(
+            .NUM_DOF(NUM_DOF)
+        ) u_store (
             .clk           (clk),
             .rst_n         (rst_n),
             .wb_weight_we  (wb_is_shadow && wb_weight_we),
@@ -300,7 +304,8 @@ module ayb_wbank (
 
   // HOST READ
   wire wb_rd_bank = wb_live[wb_beam] ^ !wb_hit_live;
-  wire [AYB_CPLX_W-1:0] wb_rd_weight = wb_weights[{wb_beam, wb_rd_bank, wb_word, 5'd0}+:AYB_CPLX_W];
+  wire [AYB_CPLX_W-1:0] wb_rd_weight =
+      wb_weights[BANK_W*{wb_beam, wb_rd_bank}+AYB_CPLX_W*wb_word+:AYB_CPLX_W];
   wire [SCALE_W-1:0] wb_rd_scale = wb_scale[SCALE_W*{wb_beam, wb_rd_bank}+:SCALE_W];
   wire [AYB_APB_DATA_W-1:0] wb_rd_ttd = wb_ttd[{
     wb_beam, wb_rd_bank, wb_ttd_half, 5'd0

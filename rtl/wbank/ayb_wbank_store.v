@@ -1,20 +1,22 @@
 // One weight bank in flops: 64 weights, scale and TTD with masked writes.
-module ayb_wbank_store (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          wb_weight_we,
-    input  wire [   5:0] wb_weight_addr,
-    input  wire [  31:0] wb_weight_data,
-    input  wire [  31:0] wb_weight_mask,
-    input  wire          wb_scale_we,
-    input  wire [  11:0] wb_scale_data,
-    input  wire [  11:0] wb_scale_mask,
-    input  wire          wb_ttd_we,
-    input  wire [  63:0] wb_ttd_data,
-    input  wire [  63:0] wb_ttd_mask,
-    output wire [2047:0] wb_weights,
-    output reg  [  11:0] wb_scale,
-    output reg  [  63:0] wb_ttd
+module ayb_wbank_store #(
+    parameter integer NUM_DOF = 64  // fewer only in layout trials
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  wb_weight_we,
+    input  wire [           5:0] wb_weight_addr,
+    input  wire [          31:0] wb_weight_data,
+    input  wire [          31:0] wb_weight_mask,
+    input  wire                  wb_scale_we,
+    input  wire [          11:0] wb_scale_data,
+    input  wire [          11:0] wb_scale_mask,
+    input  wire                  wb_ttd_we,
+    input  wire [          63:0] wb_ttd_data,
+    input  wire [          63:0] wb_ttd_mask,
+    output wire [32*NUM_DOF-1:0] wb_weights,
+    output reg  [          11:0] wb_scale,
+    output reg  [          63:0] wb_ttd
 );
 
   // Waiver: the shared header holds constants for every unit, so most are unused here.
@@ -28,7 +30,7 @@ module ayb_wbank_store (
   // WEIGHTS
   genvar i;
   generate
-    for (i = 0; i < AYB_NUM_DOF; i = i + 1) begin : g_word
+    for (i = 0; i < NUM_DOF; i = i + 1) begin : g_word
       reg [AYB_CPLX_W-1:0] wb_word;
 
       always @(posedge clk or negedge rst_n) begin
