@@ -62,3 +62,5 @@ synth:
 	test -s $(SYN_REPORTS)/summary.txt
 	cp $(SYN_REPORTS)/summary.txt $(abspath $(BUILD))/$(SYNTH_TOP)_summary.txt
 	cat $(SYN_REPORTS)/summary.txt
+
+include syn/pnr.mk

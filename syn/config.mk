@@ -56,8 +56,20 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+export ADDER_MAP_FILE :=
+
+# LAYOUT
+# Modules with many ports for their cells get a lower utilization, so that
+# the die edge has room for every pin without crowding the router there.
+export CORE_UTILIZATION = 40
+ifneq ($(filter ayb_regs ayb_wbank,$(SYNTH_TOP)),)
+  export CORE_UTILIZATION = 15
+endif
+ifeq ($(SYNTH_TOP),ayb_cov)
+  export CORE_UTILIZATION = 25
+endif
+export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-export ADDER_MAP_FILE :=
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
+export TNS_END_PERCENT = 100
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

@@ -1,0 +1,29 @@
+# LAYOUT (outside CI)
+# make pnr runs the OpenROAD flow from synthesis to the routed and reported
+# design on one module, PNR_TOP=ayb_<unit>, in its own work folder. A reduced
+# size is set with the module's parameters, for example PNR_PARAMS="NUM_ELEM=1".
+PNR_TOP ?= ayb_regs
+PNR_PARAMS ?=
+PNR_TAG := $(PNR_TOP)$(subst =,,$(foreach param,$(PNR_PARAMS),_$(param)))
+PNR_ROOT := $(abspath $(BUILD))/pnr
+PNR_WORK := $(PNR_ROOT)/$(PNR_TAG)
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+  SYNTH_TOP=$(PNR_TOP) NUM_CORES=$(NUM_CORES) \
+  VERILOG_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS))"
+
+.PHONY: pnr pnr-clean pnr-report
+# A run picks up where an earlier one in the same folder stopped, so run
+# pnr-clean first after a change of RTL, configuration or SDC.
+pnr:
+	mkdir -p $(PNR_WORK)
+	echo "$(PNR_TOP) $(PNR_PARAMS)" > $(PNR_WORK)/layout.txt
+	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) finish 2>&1 | tee $(PNR_WORK)/flow.log
+	$(PYTHON) syn/pnr_report.py $(PNR_WORK)
+
+pnr-clean:
+	rm -rf $(PNR_WORK)
+
+# One line per layout in the build folder
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(wildcard $(PNR_ROOT)/*)
