@@ -72,4 +72,7 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export TNS_END_PERCENT = 100
+# Hold is repaired with a margin because extraction after routing can move a
+# path that just met hold at the fast corner by a few picoseconds.
+export HOLD_SLACK_MARGIN = 25
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

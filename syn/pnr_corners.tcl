@@ -8,14 +8,19 @@ puts $report "ports_delayed [expr { $constrained ? {yes} : {no} }]"
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -corner $corner]
-    if { [llength $ends] == 0 } {
+    # One path per group comes back, so the worst is the least of them.
+    set worst ""
+    foreach end [find_timing_paths -path_delay $delay -corner $corner] {
+      if { $worst == "" || [get_property $end slack] < [get_property $worst slack] } {
+        set worst $end
+      }
+    }
+    if { $worst == "" } {
       close $report
       error "no constrained $check path at corner $corner"
     }
-    set end [lindex $ends 0]
     puts $report [format "slack %s %s %.1f %s" $corner $check \
-      [get_property $end slack] [get_full_name [get_property $end endpoint]]]
+      [get_property $worst slack] [get_full_name [get_property $worst endpoint]]]
   }
 }
 close $report
