@@ -30,10 +30,39 @@ Missed or unmeasured targets
        +327 ps in the weight bank). The combiner (about 1.6 million cells) and the
        solver have not been synthesized, and the whole design (estimated at 4.5
        million cells) has not been synthesized or timed on this machine.
-   * - layout
-     - ``make pnr`` does not exist yet. No layout, no hold analysis and no fast
-       corner have been run, and the gate-level check from unknown state in Icarus
-       has not been run.
+   * - layout of pre-steering
+     - Not routed. Two runs of ``make pnr PNR_TOP=ayb_presteer
+       PNR_PARAMS="NUM_ELEM=1"`` (17,737 cells) were stopped by the machine's
+       out-of-memory killer in detailed routing, at 4.2 and 6.7 GB with other
+       jobs running. The best figures are those after global routing, with
+       estimated parasitics and the worst of both corners: setup +455 ps, hold
+       +1.4 ps, and 3,226 DRC violations left after the router's first pass.
+       This run predates the 25 ps hold margin of the configuration.
+   * - layout of ingest
+     - Not run. One element of ingest is about 46,000 cells (two calibration
+       multipliers of about 14,000 and an alignment line of about 18,000), over
+       the 40,000-cell limit even at ``NUM_ELEM=1``, so it is to be laid out as
+       ``ayb_ingest_cal`` and ``ayb_ingest_align``.
+   * - layout of the combiner
+     - Not run. Each product term of a lane holds four 16x16 multipliers, as a
+       calibration multiplier of about 14,000 cells does, so even four lanes at
+       ``NUM_DOF=1`` are expected past the limit (not measured). The planned
+       reduced layout is one lane,
+       ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, which leaves the
+       combiner's own output registers and valid line out.
+   * - layout of the weight bank
+     - Not run. The whole bank synthesizes to 62,554 cells in ``make pnr``, so
+       it is to be laid out at ``NUM_DOF=8``.
+   * - layout of the covariance estimator
+     - Not run. The planned reduced layout is ``NUM_MAC=1`` with all 13 RAM
+       macros, the capture and rotating snapshot registers and one MAC.
+   * - layout of the solver
+     - Not run. The solver has no size parameter, so its lane
+       (``ayb_solver_lane``, with its register-file macros) and its control
+       (``ayb_solver_ctrl``) are to be laid out separately.
+   * - gate-level check
+     - The synthesized netlist has not been run in a top-level test, and the
+       check from unknown state in Icarus has not been run.
    * - APB read path
      - A read of a weight-bank register goes from ``paddr`` through the register
        file's decode, the weight bank's mux and back to ``prdata`` in one cycle.
@@ -48,8 +77,8 @@ Weaknesses
   because coverage and every top-level mutant row need their own Verilator build
   of the whole design (5 to 8 minutes each). Verilator inlines every test task into one coroutine, so the
   testbench's C++ is compiled at -O0.
-* The combiner alone is about 1.6 million cells before placement, so a layout of
-  the whole block will have to run at reduced sizes or unit by unit.
+* The combiner alone is about 1.6 million cells before placement, so the block is
+  laid out unit by unit, and most units only at a reduced size.
 * Only beam 0 is made adaptive in the register and reset tests. Both beams adapt
   in the adaptive tests.
 

@@ -104,7 +104,8 @@ def main(folders):
             if row[-1] != "pass" and status == 0:
                 status = 1
         rows.append(row)
-    widths = [max(len(row[i]) for row in rows if i < len(row)) for i in range(len(header))]
+    full = [row for row in rows if len(row) == len(header)]
+    widths = [max(len(row[i]) for row in full) for i in range(len(header))]
     for row in rows:
         print("  ".join(f"{field:<{width}}" for field, width in zip(row, widths)).rstrip())
     return status

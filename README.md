@@ -44,7 +44,7 @@ What works and what does not is listed in `doc/known_issues.rst`.
 ## Measured results
 
 Every figure below was measured by the make target named in its row, on the
-simulation models. Nothing has been measured on a layout.
+simulation models, or by synthesis and layout where the row says so.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -59,6 +59,40 @@ simulation models. Nothing has been measured on a layout.
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | ingest +901 ps, pre-steering +1,446 ps, covariance +1,221 ps, weight bank +327 ps, register file +400 ps; combiner, solver and the whole block not yet run | `make synth SYNTH_TOP=ayb_<unit>` |
+
+### Place and route
+
+`make pnr PNR_TOP=<module> PNR_PARAMS="<parameter>=<value>"` runs the OpenROAD
+flow on ASAP7 from synthesis to the routed design, in its own folder under
+`build/pnr/`. Every module is laid out from one configuration (`syn/config.mk`)
+and one SDC (`syn/constraint.sdc`): a 2,778 ps clock with 50 ps uncertainty, and
+on every port but the clock a maximum input or output delay of 917 ps and a
+minimum of 20 ps. After routing, the flow extracts parasitics and times the
+design at the slow (WC) and fast (BC) corners, and `syn/pnr_report.py` prints
+the figures below. It fails on a negative slack, an unrouted net, a DRC
+violation, a port without delays, or a report it cannot read. `make pnr-report`
+prints one line for each layout in the build folder.
+
+The whole block is about 4.5 million cells, so it is laid out unit by unit. A
+unit of at most 40,000 synthesized cells is laid out whole. A larger one is laid
+out at a reduced size, set by its own parameter in the same RTL (`NUM_ELEM`,
+`NUM_DOF`, `NUM_MAC`, whose defaults are the full size), or as its repeated
+sub-module where one copy of the unit's slice is over the limit.
+
+| unit | laid out | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | routed | DRC | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| register file | whole | 5,340 | +37 | +58 | +484 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
+| pre-steering | `NUM_ELEM=1` | 17,737 | not routed (out of memory) | | | | no | | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
+| element ingest | not run | | | | | | | | |
+| combiner | not run | | | | | | | | |
+| weight bank | not run | 62,554 whole | | | | | | | |
+| covariance estimator | not run | | | | | | | | |
+| weight solver | not run | | | | | | | | |
+
+Cells are those of the flow's synthesis. The register file's clock tree and
+routing ran with `NUM_CORES=4`, because the router at eight threads was stopped
+by the machine's out-of-memory killer. The best figures of the pre-steering runs
+are in the known-issues list.
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
@@ -86,6 +120,8 @@ make lint test elab coverage formal mutants-ci
   and run against its test.
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
   (`SYNTH_TOP=ayb_<unit>` for one unit), outside CI.
+- `make pnr`: place and route of one module through the OpenROAD flow, with
+  timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
 
 ## Layout
 
