@@ -113,18 +113,20 @@ Streaming model
 ---------------
 
 ``dv/model/ayb_model/stream.py`` replays a log cycle by cycle. A cycle is in
-reset when ``rst_n`` was low in it or in one of the two cycles before. Within a
-cycle the model first applies the APB access that completes in it and then the
-lane beat, so a setting written in cycle c acts on the beat of cycle c. It
-predicts:
+reset when ``rst_n`` was low in it or in one of the two cycles before. An access
+acts in the cycle t in which the block takes it, which is one cycle before it
+completes, or two for a read of the weight bank or the configuration store.
+Within a cycle the model first applies the access taken in it and then the lane
+beat, so a setting written in cycle t acts on the beat of cycle t. It predicts:
 
 * calibration, alignment, per-beam TTD, the combiner sum and the final shift with
   convergent rounding and saturation, bit for bit, for both lanes of both beams;
 * the sample counter, counter presets, manual arms with the modular compare, late
   swaps, and the bank of every sample, including swaps at odd indices;
-* shadow writes landing in the bank that goes live (completed up to one cycle
+* shadow writes landing in the bank that goes live (taken up to one cycle
   after the swap beat) or in the new shadow, and an error if a write to the new
-  shadow completes before the ninth cycle after the swap beat;
+  shadow is taken before the ninth cycle after the swap beat;
+* the cycle in which every access is taken, and so its wait states (see below);
 * an output for every valid beat of an enabled beam exactly 18 cycles later, none
   for beats whose output would come after a reset, and none without a beat;
 * PSLVERR and read data of every register the streaming path depends on, the
@@ -150,11 +152,39 @@ outside a window.
    * - BEAM_STATUS.COMMIT_BUSY
      - not until a read has shown it clear after a commit
    * - COUNTER_LO
-     - against the counter of the completing cycle and of the three cycles before;
-       the lag found is printed
+     - against the index of a beat in the cycle before the read is taken
    * - engine registers and engine INT_STATUS bits
      - only while RUN and SINGLE have never been written; afterwards only PSLVERR,
        and the read is counted as not modelled
+
+APB timing
+~~~~~~~~~~
+
+Every access is a check of its own. The model derives the cycle t in which it
+was taken from the completing cycle and the address, and compares t with the
+cycle that the specification gives for the access:
+
+* a refused access, a register access and a read of the weight bank or of the
+  configuration store in its first access cycle, so they complete after one or
+  two wait states exactly;
+* an accepted shadow write with a non-zero PSTRB in the first access cycle that
+  is not held by a swap of the beam (cycles s + 2 to s + 8 for a swap beat in
+  cycle s);
+* a CFG_QW or CFG_C write in the first access cycle after the clear of the
+  constraint RAMs (256 cycles out of reset);
+* a CFG_QW or CFG_C read in the first access cycle after the clear, or, while a
+  commit of the beam may be copying, no later than the copy can end (520 cycles
+  after an idle commit, and within the 515 wait states of the specification once
+  the engine has run, because the model does not know when a waiting commit
+  starts).
+
+An access taken in a reset cycle is an error. The adaptive checker applies the
+same rule to refused and register accesses and the bounds of the other classes,
+because it does not model the shadow holds. Each run prints the range of wait
+states of every class.
+
+Results of a run
+~~~~~~~~~~~~~~~~
 
 Each run prints ``N passed, N failed``, the figures it measured and the cover
 points it hit. A mismatch prints a short case with the beat, its positions and
@@ -168,6 +198,14 @@ A test is a task in ``dv/tb/ayb_tb_tests.svh``, a line in ``run_test`` and one
 testbench (``wr``, ``rd``, ``arm``, ``load_shadow``, ``wait_index`` and the
 stream controls) and checks nothing itself except its own progress, such as a
 poll that must end. Anything it measures goes to the log with ``measure``.
+
+The test files are included in the body of the class ``ayb_tb_tests``, which
+extends the host class ``ayb_tb_host`` inside module ``ayb_tb``. Every task is
+therefore a class method and compiles to a C++ function of its own, and it reads
+and drives the module's signals, events and variables directly. A test file holds
+tasks, functions, local parameters and variables that only tasks use. An
+``always`` block, or a variable that one reads, is declared in ``ayb_tb.sv``
+instead.
 
 Adaptive tests use the same testbench and log. Their expected weights come from
 the adaptive model (``ayb_model.lcmv`` with ``fparith``, ``cov`` and
@@ -262,7 +300,7 @@ Test list
        and partial beats, LANE_MISMATCH and its clear, long gap bursts
      - latency
    * - ``reset_traffic``
-     - 1
+     - 1, 2
      - three resets in mid-traffic, each asserted inside an APB access phase; a
        read whose access phase is the first cycle out of reset, with a valid beat
        in that cycle; reset values afterwards
@@ -312,10 +350,11 @@ run hit:
   preset while armed, and the counter wrapping;
 * alignment 63, TTD 15, a final shift below 0 and above 47;
 * ingest and output saturation, gaps and partial beats;
-* a reset with beats in flight, an access and a valid beat in the first cycle out
-  of reset;
+* a reset with beats in flight, an access whose first access cycle is the first
+  cycle out of reset, and a valid beat in that cycle;
 * a shadow write landing in the bank that goes live, one held to the ninth cycle
   after the swap, and one refused for an adaptive beam;
+* a CFG_QW or CFG_C access held behind the clear or a commit copy;
 * an arm refused and an arm cancelled by ADAPTIVE, a commit refused and accepted;
 * an enable change while streaming, a partial PSTRB, an unprivileged write and a
   status clear.
@@ -323,8 +362,10 @@ run hit:
 Results
 -------
 
-We ran ``make test`` on the RTL of this landing. The top-level build takes
-about 6 minutes and the 45 runs with their checks about 8 minutes on 8 cores.
+We ran ``make test-top TB_PAR=4 TB_JOBS=4`` on the RTL with the registered APB
+response and the constant SOLVE_CYCLES, 53 runs, with the adaptive checker
+following the specified solve status update. The build took about a minute and
+the runs with their checks about 2 minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -333,27 +374,36 @@ about 6 minutes and the 45 runs with their checks about 8 minutes on 8 cores.
    * - item
      - result
    * - runs
-     - 45 of 45 pass (streaming, register, interrupt, reset, directed and
-       adaptive tests)
+     - 53 of 53 pass, none with a KNOWN check. ``random_config`` seed 4, which
+       earlier stopped at the first clock edge in the bound PREADY reset check,
+       passes since the bound checkers start their reset checks at the second
+       clock in reset
    * - latency
      - 18 clocks for every output beat of every passing run, with gaps, swaps,
        resets and every delay setting
-   * - shadow write after a swap
-     - a write completing one cycle after the swap beat lands in the bank that
-       goes live; later writes complete exactly at the swap beat + 9
+   * - APB timing
+     - every access of every passing run taken in the cycle that the model
+       predicts; 1 to 257 wait states seen (see the register results)
    * - counter read
-     - COUNTER_LO returns the counter of the cycle before the completing cycle
+     - COUNTER_LO returns the index of a beat in the cycle before the read is
+       taken
    * - commit with the engine idle
-     - COMMIT_BUSY was seen clear after 129 polls of BEAM_STATUS
+     - COMMIT_BUSY was seen clear after 86 polls of BEAM_STATUS (``adaptive_rules``)
    * - cover points
-     - 31 of 31 hit
+     - 32 of 32 hit
 
 Adaptive tests
 --------------
 
 The adaptive tests run on the same testbench. Their scenarios (array, interferers,
 constraints, loading) come from ``dv/model/ayb_model/scenario.py``, which writes
-stimulus and configuration files into ``$(BUILD)/tb/adaptive`` before the runs.
+stimulus and configuration files into ``$(BUILD)/tb/adaptive/seed<N>`` before
+the runs, one folder for each seed of an adaptive test in ``TB_TESTS``. Seed 1 is
+each case as listed. A later seed keeps the beams, powers and loading, draws new
+noise and tone phases, and moves every interferer by up to 3 degrees in theta and
+6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
+``adapt_sinr1`` and ``adapt_sinr2`` run on seeds 1 and 2, the other adaptive
+tests on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -365,12 +415,26 @@ Cholesky solve (``lcmv.py``), and checks:
 * the output SINR on the steered taps within 0.5 dB of the double-precision LCMV
   solution on the same snapshots and loading,
 * each constraint within |c_j^H w - f_j| <= 2^(E - 8),
-* adaptation time (window end to new weights live) and SOLVE_CYCLES at most
-  14,400 clocks,
+* adaptation time (window end to new weights live) at most 14,400 clocks, and
+  every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits.
 
-Misses are printed as a list. ``make test-model-adaptive`` checks the model pieces
-themselves against exact rational arithmetic, ``numpy.einsum`` and SciPy.
+The end of a solve is timed at the cycle that SOLVE_CYCLES counts to, from the
+specified value of the beams taking part. A read of SOLVE_STATUS, SOLVE_CYCLES or
+INT_STATUS.SOLVE_DONE taken in the 8 cycles after it is accepted with the values
+before or after the solve, and a later read must return the new ones. The same
+holds for a clear of SOLVE_DONE in those cycles. When a beam leaves during a
+solve, the end is taken from the SOLVE_CYCLES read after it, and that read is
+only checked against the range between the two sets' values.
+
+Misses are printed as a list. A check that fails on an issue listed in *Known
+issues* prints ``KNOWN`` with the issue's name and does not fail the run. ``make test-model-adaptive`` checks the
+model pieces themselves against exact rational arithmetic, ``numpy.einsum`` and
+SciPy. The solver model runs each factorization and substitution step on NumPy
+arrays of encodings, and the self-test also checks these array operators against
+the scalar ones bit for bit, including the exponent gap past which an addend no
+longer changes a sum. The checkers and the self-test run BLAS on one thread,
+because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -441,8 +505,9 @@ itself, each against a number from the specification:
   ABORT_DONE is set 24 cycles later;
 * WIN_END is the counter index of the beat carrying the 256th snapshot, counted
   from the first valid beat in the cycle of the SINGLE write;
-* SOLVE_DONE comes and SOLVE_CYCLES is at most 14,400 clocks after the window end,
-  so an automatic swap 28,800 samples after a gap-free window end is on time;
+* SOLVE_DONE comes within 14,400 clocks after the window end, so an automatic swap
+  28,800 samples after a gap-free window end is on time, and SOLVE_CYCLES equals
+  the specified value for beam 0 taking part alone;
 * an idle commit ends within 260 cycles, and a commit that waited ends after an
   abort or at the next window start at the latest.
 
@@ -468,15 +533,25 @@ the number of expectations that held.
    * - ``regs_strobe``
      - 1
      - all 16 PSTRB patterns, each followed by a read, on every writable global
-       register, CAL and ALIGN of four elements, and on both beams every
-       register, three words of each window and CFG_COMMIT; command registers
-       and RAM windows refuse every partial pattern; ENGINE_CTRL only with
-       patterns that cannot act
+       register, CAL and ALIGN of all 16 elements, and on both beams every
+       register, every SHADOW_W word, three words of CFG_QW and CFG_C and
+       CFG_COMMIT; command registers and RAM windows refuse every partial
+       pattern; ENGINE_CTRL only with patterns that cannot act
+     -
+   * - ``regs_strobe_qw``
+     - 1
+     - all 16 PSTRB patterns, each followed by a read, on every CFG_QW word of
+       both beams, the first ones inside the clear after reset; every window
+       word read back at the end
+     -
+   * - ``regs_strobe_c``
+     - 1
+     - the same on every CFG_C word of both beams
      -
    * - ``regs_refuse``
      - 1
      - unprivileged writes (PPROT 000, 010, 100, 110) on every block, command
-       registers with values that would act, refused with no wait state;
+       registers with values that would act, refused with one wait state;
        WIN_INTERVAL, SWAP_OFFSET and CFG_K out of range directly and after byte
        merging, bits outside a field ignored; odd counter presets; shadow writes
        and arms of an adaptive beam; commits with unequal TTD; every pending
@@ -485,7 +560,8 @@ the number of expectations that held.
    * - ``regs_live``
      - 1
      - wait states of CFG_C and CFG_QW right after reset, idle and during a commit
-       copy, against 0 on registers; LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow
+       copy, of register reads and writes (1) and of weight-bank and
+       configuration reads (2); LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow
        read back after two manual swaps on each beam; writes to the live bank
      - wait states per case
    * - ``int_sources``
@@ -509,8 +585,9 @@ the number of expectations that held.
      - 1
      - a reset with no traffic, then three resets in mid-traffic with arms, sticky
        bits and ``irq`` set and an access in flight (register, CFG_QW write in its
-       wait states, CFG_C read); after each, a write completing in the first cycle
-       out of reset with a valid beat in that cycle, and every register read back
+       wait states, CFG_C read); after each, a write whose first access cycle is
+       the first cycle out of reset, completing one cycle later, with a valid
+       beat in that cycle, and every register read back
      - first access cycle
    * - ``reset_solve``
      - 1
@@ -519,6 +596,27 @@ the number of expectations that held.
        word at its reset value, and still so after the solve would have ended;
        then a window and solve that end normally
      - first access cycle
+   * - ``reset_solve_both``
+     - 1
+     - as ``reset_solve`` with both beams adaptive and no beam under the model
+       during the window, the reset asserted inside a CFG_C read; after the
+       reset both beams stream bank 0 under the model until the old solve and
+       its swap would have ended; then a restart in which both beams solve, swap
+       on time (SWAP set, LATE clear, LIVE 1) and go live with the committed
+       shift and TTD and non-zero weights, SOLVE_STATUS 0
+     - solve cycles after the reset
+   * - ``reset_solve_beam1``
+     - 1
+     - the same with beam 1 adaptive alone while beam 0 streams under the model;
+       beam 0 must not swap in the restart
+     - solve cycles after the reset
+   * - ``shadow_hold_two``
+     - 1
+     - a second swap armed in the cycle in which the first is decided, 1 to 8
+       beats after it, and a SHADOW_SCALE write right after the arm, held
+       across both swaps or landing in the bank that goes live; the output
+       under the model
+     - completion cycle and wait states
    * - ``abort_engine``
      - 1
      - ABORT with RUN kept high in mid-window and with RUN low in mid-solve, a
@@ -553,7 +651,8 @@ specification:
 Results
 ~~~~~~~
 
-We ran ``make test-top`` with these nine tests added to the list.
+We ran ``make test-top`` on the RTL with the registered APB response, with the
+tests above and the strobe, reset and hold tests added to the list.
 
 .. list-table::
    :header-rows: 1
@@ -562,23 +661,34 @@ We ran ``make test-top`` with these nine tests added to the list.
    * - item
      - result
    * - runs
-     - all pass. ``abort_engine`` first failed because a commit that waited while
-       ABORT was written with RUN kept high did not take effect after the abort.
-       The solver now counts the engine as idle after such an abort, and the
-       test passes
-   * - CFG_C and CFG_QW wait states
-     - 1 when idle, 255 for the first access after reset, 257 during the beam's
-       own commit copy, 1 for the other beam's RAM during a commit; registers 0
+     - every register, interrupt and reset test passes, the new ones included
+   * - wait states
+     - 1 on every register access and every refused access (unprivileged
+       writes, refused RAM window writes during a commit copy), 2 on weight-bank
+       and configuration reads (LIVE_W, CFG_F, COUNTER_LO) and on idle CFG_C and
+       CFG_QW reads, 1 on idle CFG_C and CFG_QW writes, 256 for a CFG_C read in
+       the clear after reset, 257 for a CFG_C read during its own beam's commit
+       copy, 2 for the other beam's RAM during a commit; the model predicted the
+       taken cycle of every access
+   * - shadow write after a swap
+     - taken one cycle after the swap beat it lands in the bank that goes live,
+       later ones complete at the swap beat + 10 (``shift_release``); held across
+       two swaps, 7 to 13 wait states for a second swap 1 to 7 beats after the
+       first (``shadow_hold_two``)
    * - first cycle out of reset
-     - a write completes and a valid beat is taken in the first cycle after each
-       of the six resets; after an abort the next access completes 2 cycles later
+     - a write whose first access cycle is the first cycle out of reset completes
+       one cycle later and a valid beat is taken in that cycle, after each of the
+       four resets of ``reset_alone`` and the reset of each of the three
+       ``reset_solve`` tests; after an abort the next access completes 3 cycles
+       later
    * - engine
-     - SOLVE_CYCLES 13,164 and SOLVE_DONE seen 13,197 cycles after the window
-       end; a commit made during a SINGLE window had taken effect before the
-       next window started; WINDOW_LATE seen 416 cycles after the window end when RUN was set in the
-       read-out
+     - SOLVE_CYCLES 13,165 with beam 0 alone, 13,167 with beam 1 alone and
+       13,231 with both beams, SOLVE_DONE seen 13,206 cycles after the window
+       end; after a reset in mid-solve the restart solves without a fault and
+       swaps on time with either and both beams adaptive; WINDOW_LATE seen 430
+       cycles after the window end when RUN was set in the read-out
    * - cover points
-     - 31 of 31 over the 25 runs
+     - 32 of 32 over the streaming and register runs
 
 Covariance estimator unit test
 ------------------------------
@@ -609,7 +719,8 @@ the late starts and the window-active level. Every row read must equal the exact
 sum, arrive two cycles after its request and be read exactly once in a read-out
 that was released. While reset is asserted every estimator output must be low.
 The last write-back of every handed-over window must be at most 144 cycles after
-its window-end beat was on the ports, with the hand-over in the next cycle. The
+its window-end beat was on the ports, and the hand-over exactly 141 cycles after
+that beat. The
 run fails unless each disturbance above happened and was followed by a window
 whose read-out completed.
 

@@ -32,7 +32,8 @@ fi
 
 # The frontend writes every constant of a black box's body, header constants and
 # localparams alike, as parameters of its instances, which the timer cannot read.
-# A part declares no parameters, so those lists are dropped for instances of parts,
+# Every part is synthesized at its default size, which is the size at which the
+# full block instantiates it, so those lists are dropped for instances of parts,
 # and a parameter on any other instance stops the stitch.
 # STITCH_ABSTRACTS names parts that enter as timing models instead of netlists.
 parts="$(grep -v '^\\' <<< "$modules" | tr '\n' ' ') ${STITCH_ABSTRACTS:-}"

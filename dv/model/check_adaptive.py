@@ -2,20 +2,29 @@
 """Check port logs of adaptive tests against the solver model and the LCMV reference."""
 
 import argparse
+import bisect
 import copy
 import os
 import sys
 import traceback
 
-import numpy as np
+# One BLAS thread per check. The checks run in parallel, and idle OpenBLAS
+# threads spinning on a loaded machine cost far more than the work they share.
+# It also keeps the double-precision figures independent of the core count.
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
-from ayb_model.stream import StreamModel, parse_log, rne, s16, sat16  # noqa: E402
+from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamModel,  # noqa: E402
+                              decode, is_ram, is_shadow, parse_log, s16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
+# SOLVE_CYCLES of the interface specification by the beams taking part
+SOLVE_CYCLES = {(0, 1): 13231, (0,): 13165, (1,): 13167, (): 13106}
 SINR_MARGIN_DB = 0.5
 CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
@@ -25,6 +34,10 @@ STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not c
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
 LATE_SPREAD = 300  # clocks by which one beam's result may precede the last write
+SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
+
+# Checks that fail on a listed known issue: reported, not counted as failures
+KNOWN_ISSUES = set()
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -166,6 +179,7 @@ class Solve:
         self.config_cycle = None
         self.configs = None
         self.participants = None
+        self.end_participants = None  # before any beam left during the solve
         self.loading = 0
         self.swap_offset = 0
         self.aborted = False
@@ -176,11 +190,14 @@ class Solve:
 class Checker:
     def __init__(self, log, scn):
         self.log = log
+        self.lanes = LaneTable(log)
         self.scn = scn
         self.passed = 0
         self.failed = 0
         self.misses = []
+        self.known = []
         self.figures = []
+        self.wait_range = (1 << 30, 0)
         self.solve_cycles = self.find_solve_cycles()
         self.solves_all = []
         self.cycles_by_set = {}
@@ -193,6 +210,12 @@ class Checker:
             self.failed += 1
             self.misses.append(case)
 
+    def check_known(self, issue, ok, case):
+        if ok or issue not in KNOWN_ISSUES:
+            self.check(ok, case)
+        else:
+            self.known.append(f"{issue}: {case}")
+
     def figure(self, text):
         self.figures.append(text)
 
@@ -204,6 +227,20 @@ class Checker:
                     and access["rdata"]:
                 self.cycle_reads.append((cycle, access["rdata"]))
         return self.cycle_reads[0][1] if self.cycle_reads else None
+
+    def shorten_solve(self, solve, cycle):
+        """Move the end of a solve that a beam left to the SOLVE_CYCLES read later.
+
+        How much earlier the solve ends depends on when the beam left, which the
+        specification leaves open, and check_solve_cycles bounds the value read.
+        """
+        done = solve.end_cycle + self.solve_length(solve.end_cycle)
+        if done <= cycle:
+            return
+        solve.done_cycle = done
+        for beam in self.beams:
+            if beam.auto is not None and beam.auto["solve"] is solve:
+                beam.auto["ready"] = done
 
     def solve_length(self, end_cycle):
         """SOLVE_CYCLES of the solve whose window ended in that cycle, as read later."""
@@ -225,9 +262,7 @@ class Checker:
         self.single = False
         self.beams = [BeamState(), BeamState()]
         self.position = 0
-        self.raw = [[] for _ in range(16)]
-        self.aligned_re = [[] for _ in range(16)]
-        self.aligned_im = [[] for _ in range(16)]
+        self.ingest = Ingest(self.lanes)
         self.beats = {}  # cycle -> (position, index)
         self.window = None
         self.next_start = None  # valid beats until the next window start
@@ -253,6 +288,34 @@ class Checker:
             and not self.solve_in_flight(cycle)
 
     # APB
+    def apb_timing(self, cycle, access, release):
+        """Cycle in which an access is taken, against the bounds of its class.
+
+        The streaming model predicts the exact cycle. Here a refused access and
+        a register access must be taken in their first access cycle, a shadow
+        write within its hold and a constraint RAM access after the clear.
+        """
+        first = access["first"]
+        waits = access["done"] - first
+        kind, _, offset = decode(access["addr"])
+        beam = kind == "beam"
+        earliest = latest = first
+        if not access["err"] and beam and is_ram(offset):
+            earliest = max(first, release + RAM_CLEAR)
+            limit = WAITS_MAX["ram_write"] - 1 if access["write"] else WAITS_MAX["ram_read"] - 2
+            latest = max(earliest, first + limit)
+        elif not access["err"] and beam and is_shadow(offset) and access["write"] \
+                and access["strb"]:
+            latest = first + WAITS_MAX["shadow"] - 1
+        self.figure_wait(waits)
+        self.check(earliest <= cycle <= latest,
+                   f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
+                   f"(first access cycle {first}, pslverr {access['err']}) taken in cycle "
+                   f"{cycle} after {waits} wait states, expected in cycles {earliest} to {latest}")
+
+    def figure_wait(self, waits):
+        self.wait_range = (min(self.wait_range[0], waits), max(self.wait_range[1], waits))
+
     def apb(self, cycle, access):
         addr = access["addr"] & 0xFFFC
         if not access["write"]:
@@ -357,6 +420,7 @@ class Checker:
                         solve.participants = [p for p in solve.participants if p != b]
                         beam.banks[1 - beam.live].forget()
                         discard = True
+                        self.shorten_solve(solve, cycle)
                 if discard:
                     self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, 24)
             beam.enable = data & 1
@@ -447,21 +511,7 @@ class Checker:
     # LANES
     def take_beat(self, cycle, data):
         position = self.position
-        for e in range(16):
-            word = data >> (64 * e)
-            cal_i = s16(self.cal[e])
-            cal_q = s16(self.cal[e] >> 16)
-            for lane in range(2):
-                i_in = s16(word >> (32 * lane))
-                q_in = s16(word >> (32 * lane + 16))
-                re = sat16(rne(i_in * cal_i - q_in * cal_q, 14))
-                im = sat16(rne(i_in * cal_q + q_in * cal_i, 14))
-                self.raw[e].append((re, im))
-            for lane in range(2):
-                source = position + lane - self.align[e]
-                value = self.raw[e][source] if source >= 0 else (0, 0)
-                self.aligned_re[e].append(value[0])
-                self.aligned_im[e].append(value[1])
+        self.ingest.take(cycle, self.cal, self.align)
         index = self.counter
         self.beats[cycle] = (position, index)
 
@@ -590,7 +640,8 @@ class Checker:
             if solve.end_cycle is not None and solve.participants is None and \
                     cycle == solve.end_cycle + 2:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
-                solve.done_cycle = solve.end_cycle + self.solve_length(solve.end_cycle)
+                solve.end_participants = tuple(solve.participants)
+                solve.done_cycle = solve.end_cycle + SOLVE_CYCLES[solve.end_participants]
                 self.compute_solve(solve)
             # last result written
             if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
@@ -636,8 +687,7 @@ class Checker:
                 self.event(REG["AYB_INT_BEAM0_FAULT"] + b, cycle)
 
     def window_sums(self, solve):
-        x_re = np.array(self.aligned_re, dtype=np.int64)
-        x_im = np.array(self.aligned_im, dtype=np.int64)
+        x_re, x_im = self.ingest.aligned()
         return cov.window_covariance(x_re, x_im, solve.start_position)
 
     # RUN
@@ -650,6 +700,7 @@ class Checker:
         in_reset = StreamModel(log).reset_cycles()
         self.reset_state()
         was_reset = True
+        release = 0
         epochs = []
         for cycle in range(log.end + 1):
             if in_reset[cycle]:
@@ -658,9 +709,12 @@ class Checker:
                     self.reset_state()
                 was_reset = True
                 continue
+            if was_reset:
+                release = cycle
             was_reset = False
-            if cycle in log.apb:
-                self.apb(cycle, log.apb[cycle])
+            if cycle in log.taken:
+                self.apb_timing(cycle, log.taken[cycle], release)
+                self.apb(cycle, log.taken[cycle])
             self.cycle_events(cycle)
             if cycle in log.lanes and log.lanes[cycle][0] == 0xFFFF:
                 self.take_beat(cycle, log.lanes[cycle][1])
@@ -675,8 +729,7 @@ class Checker:
             "solves": self.solves,
             "reads": self.pending_reads,
             "status": self.status_expect,
-            "x": (np.array(self.aligned_re, dtype=np.int64),
-                  np.array(self.aligned_im, dtype=np.int64)),
+            "x": self.ingest.aligned(),
             "int_events": self.int_events,
             "int_clears": self.int_clears,
         }
@@ -775,6 +828,8 @@ class Checker:
             return
         # bank tag of every sample from the expected swaps, bank 0 first
         flip_at = sorted(((f["position"], f) for f in beam.flips), key=lambda item: item[0])
+        flip_positions = [fpos for fpos, _ in flip_at]
+        known = [flip["content"].known() for _, flip in flip_at]
         compared = 0
         mismatches = 0
         segments = {}
@@ -784,10 +839,10 @@ class Checker:
                 p = position + lane
                 bank = 0
                 content = None
-                for fpos, flip in flip_at:
-                    if fpos <= p:
-                        bank = flip["bank"]
-                        content = flip["content"]
+                last = bisect.bisect_right(flip_positions, p) - 1
+                if last >= 0:
+                    bank = flip_at[last][1]["bank"]
+                    content = flip_at[last][1]["content"]
                 seen_bank = tuser >> (2 * lane + 1) & 1
                 if seen_bank != bank:
                     mismatches += 1
@@ -795,7 +850,7 @@ class Checker:
                         self.check(False, f"beam {b} position {p} (output cycle {out_cycle}): "
                                    f"bank {seen_bank}, expected {bank}")
                     continue
-                if content is not None and content.known():
+                if content is not None and known[last]:
                     segments.setdefault(id(content), (content, []))[1].append(
                         (p, lane, out_cycle, tdata, tuser))
         for content, samples in segments.values():
@@ -822,22 +877,19 @@ class Checker:
         for cycle, addr, access in epoch["reads"]:
             seen = access["rdata"]
             if addr == REG["AYB_REG_SOLVE_STATUS"]:
-                done = [(c, word) for c, word in status if c <= cycle - STATE_WINDOW]
-                near = [c for c, _ in status if abs(c - cycle) < STATE_WINDOW]
-                if near:
-                    continue
-                expected = done[-1][1] if done else 0
-                self.check(seen == expected, f"SOLVE_STATUS read in cycle {cycle}: "
-                           f"0x{seen:08x}, expected 0x{expected:08x}")
+                done = [word for c, word in status if c + SOLVE_UPDATE < cycle]
+                allowed = [done[-1] if done else 0]
+                allowed += [word for c, word in status if c < cycle <= c + SOLVE_UPDATE]
+                expected = " or ".join(f"0x{word:08x}" for word in allowed)
+                self.check(seen in allowed, f"SOLVE_STATUS read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected {expected}")
             elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
-                done = [s for s in solves if s.done_cycle is not None and not s.aborted and
-                        s.done_cycle + STATE_WINDOW <= cycle]
-                if seen and done:
-                    key = tuple(done[-1].participants)
-                    first = self.cycles_by_set.setdefault(key, seen)
-                    self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
-                    self.check(seen == first, f"SOLVE_CYCLES {seen} differs from {first} for "
-                               f"the same beams taking part {list(key)}")
+                finished = [s for s in solves if s.done_cycle is not None and not s.aborted]
+                done = [s for s in finished if s.done_cycle + SOLVE_UPDATE < cycle]
+                allowed = [done[-1] if done else None]
+                allowed += [s for s in finished
+                            if s.done_cycle < cycle <= s.done_cycle + SOLVE_UPDATE]
+                self.check_solve_cycles(cycle, seen, allowed)
             elif addr == REG["AYB_REG_WIN_END_LO"]:
                 ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
                 if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
@@ -850,18 +902,70 @@ class Checker:
             elif addr >= BEAM_BASE:
                 self.check_beam_read(cycle, addr, seen, epoch)
 
+    def check_solve_cycles(self, cycle, seen, allowed):
+        """SOLVE_CYCLES against the specified value of the beams of a finished solve.
+
+        Every entry of allowed is a solve whose value the read may return, None
+        standing for the reset value. A beam that leaves during the solve shortens
+        the write phase by an amount that depends on when it left, so the value is
+        then only checked against the range between the two sets' values. If no
+        beam stayed, the last write may belong to a beam that left, and only the
+        upper end is checked.
+        """
+        self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
+        ranges = []
+        for solve in allowed:
+            if solve is None:
+                ranges.append((0, 0, "the reset value"))
+                continue
+            start = solve.end_participants
+            now = tuple(solve.participants)
+            if now == start:
+                expected = SOLVE_CYCLES[start]
+                ranges.append((expected, expected,
+                               f"specified for beams {list(start)} taking part"))
+                if len(allowed) == 1:
+                    if seen not in self.cycles_by_set.setdefault(start, set()):
+                        self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
+                                    f"specified {expected}")
+                    self.cycles_by_set[start].add(seen)
+            else:
+                low = SOLVE_CYCLES[now] if now else 0
+                ranges.append((low, SOLVE_CYCLES[start], f"for beams {list(start)} of which "
+                               f"{list(now)} stayed"))
+        expected = " or ".join(f"{low}" if low == high else f"{low} to {high}"
+                               for low, high, _ in ranges)
+        reasons = ", ".join(reason for _, _, reason in ranges)
+        self.check(any(low <= seen <= high for low, high, _ in ranges),
+                   f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected {expected} ({reasons})")
+
     def check_int_status(self, cycle, seen, epoch):
         """Engine status bits whose events the model times, outside their windows."""
         for bit in sorted({bit for bit, _, _ in epoch["int_events"]}):
             clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1 and c < cycle]
             since = clears[-1] if clears else -1
             events = [(c, w) for b, c, w in epoch["int_events"] if b == bit]
+            case = f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}"
+            if bit == REG["AYB_INT_SOLVE_DONE"]:
+                self.check_solve_done(cycle, seen >> bit & 1, since, events, case)
+                continue
             if any(abs(c - cycle) <= w or abs(c - since) <= w for c, w in events):
                 continue
             expected = any(since < c < cycle for c, _ in events)
-            self.check((seen >> bit & 1) == expected,
-                       f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}, "
-                       f"expected {int(expected)}")
+            self.check((seen >> bit & 1) == expected, f"{case}, expected {int(expected)}")
+
+    def check_solve_done(self, cycle, value, since, events, case):
+        """SOLVE_DONE against the solve update rule of the specification.
+
+        The bit is set in a cycle from the counted cycle c to c + SOLVE_UPDATE,
+        so a read in that span and a clear in it can go either way.
+        """
+        certain = any(since < c and c + SOLVE_UPDATE < cycle for c, _ in events)
+        possible = any(c < cycle and since <= c + SOLVE_UPDATE for c, _ in events)
+        if certain:
+            self.check(value == 1, f"{case}, expected 1")
+        elif not possible:
+            self.check(value == 0, f"{case}, expected 0")
 
     def check_beam_read(self, cycle, addr, seen, epoch):
         b = addr // BEAM_BASE - 1
@@ -921,20 +1025,22 @@ def rne_array(values, shift):
 # STIMULUS FILES
 
 
-def generate(folder, names):
+def generate(folder, names, seed):
     for name in names:
-        meta = scenario.write_files(scenario.get(name), folder)
-        print(f"wrote {name}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
+        meta = scenario.write_files(scenario.get(name, seed), folder)
+        print(f"wrote {name} seed {seed}: {meta['beats']} beats, LOADING 0x{meta['loading']:08x}")
 
 
 def check(path, verbose):
     log = parse_log(path)
     name = TEST_CASES.get(log.test)
-    scn = scenario.get(name) if name else None
+    scn = scenario.get(name, log.seed) if name else None
     checker = Checker(log, scn)
     if scn is None:
         checker.check(False, f"test {log.test} has no adaptive scenario")
     checker.run_log()
+    if checker.wait_range[1]:
+        checker.figure(f"apb wait states {checker.wait_range[0]} to {checker.wait_range[1]}")
     status = "PASS" if checker.failed == 0 and checker.passed > 0 else "FAIL"
     print(f"{status} {log.test} seed {log.seed}: {checker.passed} passed, {checker.failed} failed")
     if checker.passed == 0:
@@ -948,6 +1054,8 @@ def check(path, verbose):
         print("    misses:")
         for case in checker.misses[:40]:
             print(f"      - {case}")
+    for case in checker.known:
+        print(f"    KNOWN {case}")
     return status == "PASS"
 
 
@@ -958,9 +1066,10 @@ def main():
     parser.add_argument("--generate", metavar="FOLDER",
                         help="write stimulus and configuration files of the scenarios")
     parser.add_argument("--cases", nargs="*", default=None)
+    parser.add_argument("--seed", type=int, default=1, help="scenario seed of --generate")
     args = parser.parse_args()
     if args.generate:
-        generate(args.generate, args.cases or sorted(scenario.CASES))
+        generate(args.generate, args.cases or sorted(scenario.CASES), args.seed)
         return 0
     if not args.logs:
         print("FAIL: no log given")

@@ -1,4 +1,5 @@
 from collections import Counter
+from functools import lru_cache
 
 import numpy as np
 
@@ -12,6 +13,10 @@ HALF_RANGE = 1 << 47
 EVENT_WINDOW = 24  # clocks from a port event to its sticky status bit
 SWAP_WINDOW = 3  # clocks around a swap in which bank state reads are open
 SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
+HOLD_FROM = 2  # first cycle after the swap beat in which the shadow is held
+RAM_CLEAR = 256  # cycles out of reset in which the constraint RAMs are cleared
+COPY_MAX = 520  # a commit copy (after a clear) ends this many cycles after the commit
+WAITS_MAX = {"shadow": 13, "ram_write": 257, "ram_read": 515}
 COMMIT_WINDOW = 450  # a commit may keep COMMIT_BUSY this long
 COMMIT_COPY_MIN = 250  # an idle commit copies for 257 cycles, so it is still busy this long
 
@@ -81,7 +86,7 @@ COVER_POINTS = (
     "reset_in_traffic", "access_first_cycle", "beat_first_cycle", "shadow_write_going_live",
     "shadow_write_held", "shadow_write_refused", "arm_refused", "arm_cancel", "commit_refused",
     "commit_accepted", "enable_mid_stream", "partial_strobe", "unprivileged_write",
-    "status_clear", "clear_in_event_clock",
+    "status_clear", "clear_in_event_clock", "ram_access_held",
 )
 
 
@@ -112,12 +117,181 @@ def s6(value):
     return value - 0x40 if value & 0x20 else value
 
 
+def s16_array(words):
+    return ((words & 0xFFFF) ^ 0x8000) - 0x8000
+
+
+def rne14_array(values):
+    """rne(value, 14) of every element, as floor((v + 2^13 - 1 + bit 14) / 2^14)."""
+    return (values + 0x1FFF + (values >> 14 & 1)) >> 14
+
+
+# INGEST ARITHMETIC
+LANE_BYTES = NUM_ELEM * 8
+LANE_MASK = (1 << (8 * LANE_BYTES)) - 1
+INGEST_BLOCK = 2048  # beats calibrated ahead while the calibration and alignment hold
+TAP_ELEMENT = np.repeat(np.arange(NUM_ELEM), 4)
+TAP_DELAY = np.tile(np.arange(4), NUM_ELEM)
+ELEMENT_ROW = np.arange(NUM_ELEM)[:, None]
+
+
+@lru_cache(maxsize=256)
+def calibration(cal):
+    words = np.array([word & 0xFFFFFFFF for word in cal], dtype=np.int64)
+    return s16_array(words)[:, None], s16_array(words >> 16)[:, None]
+
+
+class LaneTable:
+    """Full beats of a log in cycle order, with their I/Q words as (beats, 16, 2, 2)."""
+
+    def __init__(self, log):
+        self.cycles = sorted(c for c, (valid, _) in log.lanes.items() if valid == 0xFFFF)
+        self.index = {cycle: n for n, cycle in enumerate(self.cycles)}
+        data = b"".join((log.lanes[c][1] & LANE_MASK).to_bytes(LANE_BYTES, "little")
+                        for c in self.cycles)
+        self.words = np.frombuffer(data, dtype="<i2").reshape(-1, NUM_ELEM, 2, 2)
+
+
+class Ingest:
+    """Calibrated and aligned samples of every element, indexed by position.
+
+    A beat's samples depend only on its lane words and on the calibration and
+    alignment in force when it is taken, so a block of the following beats is
+    computed at once and computed again from the beat where either setting
+    changes.
+    """
+
+    def __init__(self, table):
+        self.table = table
+        self.size = 0
+        self.next_beat = None
+        self.block_start = 0
+        self.block_end = 0
+        self.block_cal = None
+        self.block_align = None
+        self.raw_re = self.raw_im = self.aligned_re = self.aligned_im = None
+
+    def reserve(self, size):
+        if self.raw_re is None:
+            shape = (NUM_ELEM, max(1024, size))
+            self.raw_re = np.zeros(shape, dtype=np.int64)
+            self.raw_im = np.zeros(shape, dtype=np.int64)
+            self.aligned_re = np.zeros(shape, dtype=np.int64)
+            self.aligned_im = np.zeros(shape, dtype=np.int64)
+        while self.raw_re.shape[1] < size:
+            for name in ("raw_re", "raw_im", "aligned_re", "aligned_im"):
+                array = getattr(self, name)
+                setattr(self, name, np.concatenate([array, np.zeros_like(array)], axis=1))
+
+    def compute_block(self, beat, cal, align):
+        end = min(beat + INGEST_BLOCK, len(self.table.cycles))
+        count = end - beat
+        first = self.size
+        last = first + 2 * count
+        self.reserve(last)
+
+        # calibration
+        words = self.table.words[beat:end].astype(np.int64).transpose(1, 0, 2, 3)
+        i_in = words[:, :, :, 0].reshape(NUM_ELEM, 2 * count)
+        q_in = words[:, :, :, 1].reshape(NUM_ELEM, 2 * count)
+        cal_i, cal_q = calibration(tuple(cal))
+        real = rne14_array(i_in * cal_i - q_in * cal_q)
+        imag = rne14_array(i_in * cal_q + q_in * cal_i)
+        sample_re = np.minimum(np.maximum(real, -32768), 32767)
+        sample_im = np.minimum(np.maximum(imag, -32768), 32767)
+        self.raw_re[:, first:last] = sample_re
+        self.raw_im[:, first:last] = sample_im
+
+        # alignment
+        source = np.arange(first, last)[None, :] - np.array(align, dtype=np.int64)[:, None]
+        valid = source >= 0
+        source = np.where(valid, source, 0)
+        self.aligned_re[:, first:last] = np.where(valid, self.raw_re[ELEMENT_ROW, source], 0)
+        self.aligned_im[:, first:last] = np.where(valid, self.raw_im[ELEMENT_ROW, source], 0)
+
+        saturated = ((sample_re != real) | (sample_im != imag)).reshape(NUM_ELEM, count, 2)
+        self.block_saturated = saturated.any(axis=2)
+        self.block_count = saturated.sum(axis=(0, 2)).tolist()
+        self.block_start = beat
+        self.block_end = end
+        self.block_cal = list(cal)
+        self.block_align = list(align)
+
+    def take(self, cycle, cal, align):
+        """Add the beat of that cycle (two positions).
+
+        Return the elements with a saturated sample and the number of such samples.
+        """
+        beat = self.table.index[cycle]
+        if beat != self.next_beat or beat >= self.block_end or cal != self.block_cal or \
+                align != self.block_align:
+            self.compute_block(beat, cal, align)
+        self.next_beat = beat + 1
+        self.size += 2
+        offset = beat - self.block_start
+        count = self.block_count[offset]
+        if not count:
+            return [], 0
+        return np.flatnonzero(self.block_saturated[:, offset]).tolist(), count
+
+    def taps(self, position, ttd):
+        """Tap vector v[4e + k] = x_e[p - T_e - k] at one position, zero before position 0."""
+        source = position - np.array(ttd, dtype=np.int64)[TAP_ELEMENT] - TAP_DELAY
+        valid = source >= 0
+        source = np.where(valid, source, 0)
+        return (np.where(valid, self.aligned_re[TAP_ELEMENT, source], 0),
+                np.where(valid, self.aligned_im[TAP_ELEMENT, source], 0))
+
+    def aligned(self):
+        if self.raw_re is None:
+            empty = np.zeros((NUM_ELEM, 0), dtype=np.int64)
+            return empty, empty.copy()
+        return self.aligned_re[:, :self.size].copy(), self.aligned_im[:, :self.size].copy()
+
+
 def strobe_mask(strb):
     mask = 0
     for byte in range(4):
         if strb >> byte & 1:
             mask |= 0xFF << (8 * byte)
     return mask
+
+
+# ADDRESS CLASSES
+def decode(addr):
+    """Return (kind, beam or element, offset) for a word address."""
+    addr &= 0xFFFC
+    if addr < 0x40:
+        return "global", None, addr
+    if ELEM_BASE <= addr < ELEM_BASE + NUM_ELEM * ELEM_STRIDE:
+        return "elem", (addr - ELEM_BASE) // ELEM_STRIDE, (addr - ELEM_BASE) % ELEM_STRIDE
+    if BEAM_BASE <= addr < BEAM_BASE * 3:
+        beam = addr // BEAM_BASE - 1
+        offset = addr % BEAM_BASE
+        mapped = (offset <= 0x018 or 0x020 <= offset <= 0x028 or 0x030 <= offset <= 0x040
+                  or 0x050 <= offset <= 0x05C or 0x100 <= offset <= 0x7FC)
+        if mapped:
+            return "beam", beam, offset
+    return None, None, addr
+
+
+def is_ram(offset):
+    return offset >= B_CFG_QW
+
+
+def is_shadow(offset):
+    return offset in (B_SHADOW_SCALE, B_SHADOW_TTD_LO, B_SHADOW_TTD_HI) or \
+        B_SHADOW_W <= offset < B_LIVE_W
+
+
+def read_lag(addr):
+    """Cycles from the cycle a read is taken to its completing cycle."""
+    kind, _, offset = decode(addr)
+    if kind == "global":
+        return 2 if offset in (REG_COUNTER_LO, REG_COUNTER_HI) else 1
+    if kind == "beam":
+        return 1 if offset in (B_CTRL, B_STATUS) else 2
+    return 1
 
 
 # LOG
@@ -127,7 +301,8 @@ class Log:
         self.seed = 0
         self.rst = {}
         self.lanes = {}
-        self.apb = {}
+        self.apb = {}  # completing cycle -> access
+        self.taken = {}  # cycle the access is taken -> access
         self.outs = ({}, {})
         self.measured = []
         self.errors = []
@@ -179,6 +354,17 @@ def parse_log(path):
                 log.errors.append(f"line {number}: cannot parse '{line.strip()}'")
     if log.end is None:
         log.errors.append("log has no end record (run did not finish)")
+
+    # An access is taken one cycle before it completes, a read of the weight bank
+    # or of the configuration store two cycles before.
+    for cycle, access in log.apb.items():
+        access["done"] = cycle
+        access["first"] = access["setup"] + 1
+        lag = read_lag(access["addr"]) if not access["write"] else 1
+        access["taken"] = cycle - lag
+        if access["taken"] in log.taken:
+            log.errors.append(f"two APB accesses taken in cycle {access['taken']}")
+        log.taken[access["taken"]] = access
     return log
 
 
@@ -297,6 +483,7 @@ class Beam:
 class StreamModel:
     def __init__(self, log):
         self.log = log
+        self.lanes = LaneTable(log)
         self.passed = 0
         self.failed = 0
         self.cases = []
@@ -323,9 +510,9 @@ class StreamModel:
         self.engine_used = False
         self.beams = [Beam(), Beam()]
         self.position = 0
-        self.raw = [[] for _ in range(NUM_ELEM)]
-        self.aligned = [[] for _ in range(NUM_ELEM)]
+        self.ingest = Ingest(self.lanes)
         self.flight = []
+        self.release_cycle = 0
 
     # RESULTS
     def check(self, ok, case):
@@ -353,38 +540,16 @@ class StreamModel:
         return in_reset
 
     # INGEST
-    def calibrate(self, element, i_in, q_in):
-        word = self.cal[element]
-        cal_i = s16(word)
-        cal_q = s16(word >> 16)
-        real = i_in * cal_i - q_in * cal_q
-        imag = i_in * cal_q + q_in * cal_i
-        real_r = rne(real, 14)
-        imag_r = rne(imag, 14)
-        saturated = sat16(real_r) != real_r or sat16(imag_r) != imag_r
-        return (sat16(real_r), sat16(imag_r)), saturated
-
     def take_beat(self, cycle, data):
         position = self.position
-        sat_any = False
-        for e in range(NUM_ELEM):
-            word = data >> (64 * e)
-            for lane in range(2):
-                i_in = s16(word >> (32 * lane))
-                q_in = s16(word >> (32 * lane + 16))
-                sample, saturated = self.calibrate(e, i_in, q_in)
-                if saturated:
-                    self.elem_sat[e].event(cycle)
-                    sat_any = True
-                    self.cover["ingest_sat"] += 1
-                self.raw[e].append(sample)
-            if self.align[e] == 63:
-                self.cover["align_63"] += 1
-            for lane in range(2):
-                source = position + lane - self.align[e]
-                self.aligned[e].append(self.raw[e][source] if source >= 0 else (0, 0))
-        if sat_any:
+        elements, count = self.ingest.take(cycle, self.cal, self.align)
+        for e in elements:
+            self.elem_sat[e].event(cycle)
+        if count:
             self.status[INT_ELEM_SAT].event(cycle)
+            self.cover["ingest_sat"] += count
+        if 63 in self.align:
+            self.cover["align_63"] += self.align.count(63)
 
         # bank tags and swaps
         index = self.counter
@@ -432,16 +597,10 @@ class StreamModel:
             for lane in range(2):
                 bank = beam.banks[beat["tags"][b][lane]]
                 p = beat["position"] + lane
-                x_re = np.zeros(NUM_DOF, dtype=np.int64)
-                x_im = np.zeros(NUM_DOF, dtype=np.int64)
-                for e in range(NUM_ELEM):
-                    line = self.aligned[e]
-                    for k in range(4):
-                        q = p - bank.ttd[e] - k
-                        if q >= 0:
-                            x_re[4 * e + k], x_im[4 * e + k] = line[q]
-                w_re = np.array([s16(w) for w in bank.weights], dtype=np.int64)
-                w_im = np.array([s16(w >> 16) for w in bank.weights], dtype=np.int64)
+                x_re, x_im = self.ingest.taps(p, bank.ttd)
+                words = np.array(bank.weights, dtype=np.int64)
+                w_re = s16_array(words)
+                w_im = s16_array(words >> 16)
                 acc_re = int(np.dot(w_re, x_re) + np.dot(w_im, x_im))
                 acc_im = int(np.dot(w_re, x_im) - np.dot(w_im, x_re))
                 if max(bank.ttd) == 15:
@@ -469,20 +628,7 @@ class StreamModel:
 
     # REGISTERS
     def decode(self, addr):
-        """Return (kind, beam or element, offset) for a word address."""
-        addr &= 0xFFFC
-        if addr < 0x40:
-            return "global", None, addr
-        if ELEM_BASE <= addr < ELEM_BASE + NUM_ELEM * ELEM_STRIDE:
-            return "elem", (addr - ELEM_BASE) // ELEM_STRIDE, (addr - ELEM_BASE) % ELEM_STRIDE
-        if BEAM_BASE <= addr < BEAM_BASE * 3:
-            beam = addr // BEAM_BASE - 1
-            offset = addr % BEAM_BASE
-            mapped = (offset <= 0x018 or 0x020 <= offset <= 0x028 or 0x030 <= offset <= 0x040
-                      or 0x050 <= offset <= 0x05C or 0x100 <= offset <= 0x7FC)
-            if mapped:
-                return "beam", beam, offset
-        return None, None, addr
+        return decode(addr)
 
     def swap_near(self, beam, cycle):
         return any(cycle - SWAP_WINDOW <= c <= cycle for c in beam.swaps[-4:])
@@ -744,7 +890,7 @@ class StreamModel:
             if beam.swaps and beam.swaps[-1] + SHADOW_HOLD == cycle:
                 self.cover["shadow_write_held"] += 1
             early = [c for c in beam.swaps[-4:] if c + 2 <= cycle < c + SHADOW_HOLD]
-            self.check(not early, f"beam {b} shadow write at 0x{addr:04x} completed in cycle "
+            self.check(not early, f"beam {b} shadow write at 0x{addr:04x} taken in cycle "
                        f"{cycle}, before cycle {early[0] + SHADOW_HOLD if early else 0} "
                        f"(swap beat in cycle {early[0] if early else 0})")
             bank = beam.banks[self.shadow_target(beam, cycle)]
@@ -827,32 +973,91 @@ class StreamModel:
                     beam.committed = beam.pending.copy()
                 beam.commit_cycle = None
 
-    def apb(self, cycle, access):
-        addr = access["addr"]
-        self.figure("apb_wait", cycle - access["setup"] - 1)
+    # APB TIMING
+    def shadow_held(self, beam, cycle):
+        return any(s + HOLD_FROM <= cycle < s + SHADOW_HOLD for s in beam.swaps[-4:])
+
+    def taken_range(self, access, err, err_open):
+        """First and last cycle in which the access may be taken, and its class."""
+        first = access["first"]
+        kind, unit, offset = decode(access["addr"])
+        beam = self.beams[unit] if kind == "beam" else None
+        clear_end = self.release_cycle + RAM_CLEAR
+        if access["write"]:
+            if err and not err_open:
+                return first, first, "register"
+            if beam is not None and is_shadow(offset) and access["strb"]:
+                taken = first
+                while self.shadow_held(beam, taken):
+                    taken += 1
+                return taken, taken, "shadow"
+            if beam is not None and is_ram(offset):
+                taken = max(first, clear_end)
+                return (first if err_open else taken), taken, "ram_write"
+            return first, first, "register"
+        if beam is not None and is_ram(offset):
+            taken = max(first, clear_end)
+            last = taken
+            if beam.commit_cycle is not None:
+                # a commit copy may hold the RAM, and its start is not modelled
+                # once the engine has run
+                if beam.commit_idle and not self.engine_used:
+                    last = max(taken, beam.commit_cycle + COPY_MAX + 1)
+                else:
+                    last = first + WAITS_MAX["ram_read"] - 2
+            return taken, last, "ram_read"
+        return first, first, "register"
+
+    def check_timing(self, cycle, access, err, err_open):
+        first_ok, last_ok, kind = self.taken_range(access, err, err_open)
+        lag = access["done"] - cycle
+        waits = access["done"] - access["first"]
+        if kind == "register" and not access["write"]:
+            kind = "read" if lag == 2 else "register"
+        self.figure(f"apb_wait_{kind}", waits)
+        where = "at once" if first_ok == last_ok == access["first"] else \
+            f"in cycle {first_ok}" if first_ok == last_ok else f"in cycles {first_ok} to {last_ok}"
+        self.check(first_ok <= cycle <= last_ok and waits <= WAITS_MAX.get(kind, 2),
+                   f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
+                   f"(first access cycle {access['first']}) taken in cycle {cycle} and completed "
+                   f"in cycle {access['done']} after {waits} wait states, expected to be taken "
+                   f"{where} and to complete {lag} cycle{'s' if lag > 1 else ''} later")
+        if kind in ("ram_write", "ram_read") and first_ok > access["first"]:
+            self.cover["ram_access_held"] += 1
+
+    def check_irq(self, cycle, access):
         irq_value, irq_open = self.int_expect(cycle)
         irq_expect = int(bool(irq_value & self.int_enable))
         irq_open = bool(irq_open & self.int_enable & ~irq_value) and not irq_expect
         self.check(irq_open or access["irq"] == irq_expect,
                    f"irq in cycle {cycle}: expected {irq_expect}, seen {access['irq']}")
+
+    def apb(self, cycle, access):
+        """Apply an access in the cycle it is taken."""
+        addr = access["addr"]
         if access["write"]:
             err, err_open = self.write(cycle, addr, access["wdata"], access["strb"], access["prot"])
             self.check(err_open or access["err"] == err,
                        f"write 0x{addr:04x} = 0x{access['wdata']:08x} strb {access['strb']:x} "
                        f"prot {access['prot']} in cycle {cycle}: expected pslverr {err}, "
                        f"seen {access['err']}")
+            self.check_timing(cycle, access, err, err_open)
             return
+        self.check_timing(cycle, access, 0, False)
         err, value, open_mask, note = self.read(cycle, addr)
         seen = access["rdata"]
         if note == "counter":
+            # the index of a beat in the cycle before the read is taken
             choices = self.counter_history[-4:]
             match = [d for d, v in enumerate(reversed(choices)) if v & 0xFFFFFFFF == seen]
-            self.check(access["err"] == 0 and bool(match),
-                       f"read COUNTER_LO in cycle {cycle}: expected one of "
-                       f"{[hex(v & 0xFFFFFFFF) for v in choices]}, seen 0x{seen:08x}")
+            wanted = choices[-2] if len(choices) > 1 else choices[-1]
+            self.check(access["err"] == 0 and wanted & 0xFFFFFFFF == seen,
+                       f"read COUNTER_LO taken in cycle {cycle}: expected 0x"
+                       f"{wanted & 0xFFFFFFFF:08x} (counters of the cycles before: "
+                       f"{[hex(v & 0xFFFFFFFF) for v in choices]}), seen 0x{seen:08x}")
             if match:
                 self.figure("counter_read_lag", match[0])
-                self.counter_latch = choices[-1 - match[0]] >> 32
+            self.counter_latch = wanted >> 32
             return
         if open_mask == 0xFFFFFFFF and note:
             self.unchecked += 1
@@ -888,6 +1093,8 @@ class StreamModel:
                 was_reset = True
                 if cycle in log.apb:
                     self.check(False, f"APB access completed in cycle {cycle} while in reset")
+                if cycle in log.taken:
+                    self.check(False, f"APB access taken in cycle {cycle} while in reset")
                 if self.flight or pending or any(e[0] + LATENCY >= cycle for b in range(NUM_BEAM)
                                                  for e in expected[b]):
                     self.cover["reset_in_traffic"] += 1
@@ -899,14 +1106,17 @@ class StreamModel:
                 continue
             if was_reset:
                 self.figure("reset_release", cycle)
+                self.release_cycle = cycle
                 was_reset = False
-                if cycle in log.apb:
+                if cycle in log.taken and log.taken[cycle]["first"] == cycle:
                     self.cover["access_first_cycle"] += 1
                 if log.lanes.get(cycle, (0, 0))[0] == 0xFFFF:
                     self.cover["beat_first_cycle"] += 1
             self.counter_history.append(self.counter)
             if cycle in log.apb:
-                self.apb(cycle, log.apb[cycle])
+                self.check_irq(cycle, log.apb[cycle])
+            if cycle in log.taken:
+                self.apb(cycle, log.taken[cycle])
             for beat in pending:
                 self.form(beat)
                 for b in range(NUM_BEAM):
@@ -966,8 +1176,9 @@ class StreamModel:
     def summary(self):
         lines = []
         for key, values in self.figures.items():
-            if key == "apb_wait":
-                lines.append(f"apb wait states: max {max(values)}, accesses {len(values)}")
+            if key.startswith("apb_wait_"):
+                lines.append(f"apb wait states, {key[9:].replace('_', ' ')}: {min(values)} to "
+                             f"{max(values)}, accesses {len(values)}")
             elif key == "counter_read_lag":
                 lines.append(f"counter read lag (clocks): {sorted(set(values))}")
             elif key == "reset_release":

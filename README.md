@@ -44,13 +44,13 @@ What works and what does not is listed in `doc/known_issues.rst`.
 ## Measured results
 
 Every figure below was measured by the make target named in its row, on the
-simulation models. Nothing has been measured on a layout.
+simulation models, or by synthesis and layout where the row says so.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every output beat of every top-level test | `make test` (`test-top`) |
 | combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
-| adaptation time, window end to weights live | at most 14,400 clocks | 13,232 clocks at most (SOLVE_CYCLES 13,164 to 13,231) | `make test` (`test-top`) |
+| adaptation time, window end to weights live | at most 14,400 clocks | 13,232 clocks in every solve with both beams (SOLVE_CYCLES 13,231, and 13,165 with beam 0 alone, as specified) | `make test` (`test-top`) |
 | output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in every adaptive scenario | `make test` (`test-top`) |
 | constraint residual | at most 2^(E - 8) | at most 3% of the tolerance | `make test` (`test-top`) |
 | solved weights | bit-exact to the solver model | bit-exact in every solve | `make test` (`test-top`, `test-solver`) |
@@ -62,6 +62,40 @@ simulation models. Nothing has been measured on a layout.
 | block size before placement | none | 7.4 million cells, 290,279 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
 | control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of each of 8 runs (top, ingest, pre-steering, combiner with RTL tap products, weight bank, covariance estimator, solver, register file), each unit from its netlist inside the RTL of the rest | `make gate-reset` |
+
+### Place and route
+
+`make pnr PNR_TOP=<module> PNR_PARAMS="<parameter>=<value>"` runs the OpenROAD
+flow on ASAP7 from synthesis to the routed design, in its own folder under
+`build/pnr/`. Every module is laid out from one configuration (`syn/config.mk`)
+and one SDC (`syn/constraint.sdc`): a 2,778 ps clock with 50 ps uncertainty, and
+on every port but the clock a maximum input or output delay of 917 ps and a
+minimum of 20 ps. After routing, the flow extracts parasitics and times the
+design at the slow (WC) and fast (BC) corners, and `syn/pnr_report.py` prints
+the figures below. It fails on a negative slack, an unrouted net, a DRC
+violation, a port without delays, or a report it cannot read. `make pnr-report`
+prints one line for each layout in the build folder.
+
+The whole block is about 4.5 million cells, so it is laid out unit by unit. A
+unit of at most 40,000 synthesized cells is laid out whole. A larger one is laid
+out at a reduced size, set by its own parameter in the same RTL (`NUM_ELEM`,
+`NUM_DOF`, `NUM_MAC`, whose defaults are the full size), or as its repeated
+sub-module where one copy of the unit's slice is over the limit.
+
+| unit | laid out | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | routed | DRC | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| register file | whole | 5,340 | +37 | +58 | +484 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
+| pre-steering | `NUM_ELEM=1` | 17,737 | not routed (out of memory) | | | | no | | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
+| element ingest | not run | | | | | | | | |
+| combiner | not run | | | | | | | | |
+| weight bank | not run | 62,554 whole | | | | | | | |
+| covariance estimator | not run | | | | | | | | |
+| weight solver | not run | | | | | | | | |
+
+Cells are those of the flow's synthesis. The register file's clock tree and
+routing ran with `NUM_CORES=4`, because the router at eight threads was stopped
+by the machine's out-of-memory killer. The best figures of the pre-steering runs
+are in the known-issues list.
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
@@ -94,6 +128,9 @@ make lint test elab coverage formal mutants-ci
   output (both TVALIDs and TUSERs, PREADY, PSLVERR, IRQ) checked in every cycle
   from the release of reset, an APB access in the first cycle and streaming beats
   on both beams, outside CI. The combiner's tap products stay RTL.
+
+- `make pnr`: place and route of one module through the OpenROAD flow, with
+  timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
 
 ## Synthesis
 
