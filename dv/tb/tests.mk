@@ -6,6 +6,11 @@ TB_JOBS ?= $(shell nproc)
 TB_PAR ?= $(shell nproc)
 ADAPT_DIR := $(TB_BUILD)/adaptive
 
+# Python checks run on one OpenBLAS thread, because the extra threads spin while
+# they wait and cost several times the CPU time of the check itself.
+OPENBLAS_NUM_THREADS ?= 1
+export OPENBLAS_NUM_THREADS
+
 # test:seed
 TB_TESTS := \
 	regs_basic:1 \
