@@ -43,10 +43,12 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-* The CI run takes about 75 minutes on 8 cores, over the half-hour aim (lint, test
+* The CI run took about 75 minutes on 8 cores, over the half-hour aim (lint, test
   and elab about 20 minutes, coverage about 20, formal 1, mutants about 30),
   because coverage and every top-level mutant row need their own Verilator build
-  of the whole design (5 to 8 minutes each).
+  of the whole design, which took 5 to 8 minutes each. That build now takes
+  about 45 seconds and ``make test`` about 6 minutes. The whole CI run has not
+  been timed since.
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
 * Only beam 0 is made adaptive in the register and reset tests. Both beams adapt

@@ -327,8 +327,9 @@ run hit:
 Results
 -------
 
-We ran ``make test`` on the RTL of this landing. The top-level build takes
-about 6 minutes and the 45 runs with their checks about 8 minutes on 8 cores.
+We ran ``make test`` on the RTL of this landing on 8 cores that other jobs
+shared (load average about 20). The whole target took 5.6 minutes, of which the
+top-level build took 46 seconds and the 48 runs with their checks 3 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +338,7 @@ about 6 minutes and the 45 runs with their checks about 8 minutes on 8 cores.
    * - item
      - result
    * - runs
-     - 45 of 45 pass (streaming, register, interrupt, reset, directed and
+     - 48 of 48 pass (streaming, register, interrupt, reset, directed and
        adaptive tests)
    * - latency
      - 18 clocks for every output beat of every passing run, with gaps, swaps,
