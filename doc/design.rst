@@ -108,8 +108,9 @@ Timing of the internal signals:
   change while a tag that selects it is in stages 2 to 8.
 * ``cov_win_start`` and ``cov_win_end_s2`` pulse in cycle c + 2 for the window's
   start and end beats. ``cov_win_end_index`` is updated with the end pulse.
-* ``cov_win_ready`` rises in the cycle after the last row's write-back, 141 or 142
-  cycles after the window-end beat was on the ports, and falls in the cycle after
+* ``cov_win_ready`` rises exactly 142 cycles after the window-end beat was on the
+  ports (140 after the ``cov_win_end_s2`` pulse), one or two cycles after the last
+  row's write-back, and falls in the cycle after
   ``sol_cov_release``. While it is high the solver reads rows with ``sol_cov_rd_en``
   and ``sol_cov_rd_row``, back to back and in any order, and each read returns one
   ``cov_rd_valid`` pulse with ``cov_rd_data`` exactly two cycles later. A request
@@ -141,21 +142,34 @@ and to the solver (beam offsets 0x030 to 0x05C and 0x300 to 0x7FC) are passed on
 host port:
 
 * ``reg_X_sel`` is high in every access cycle of an access to that unit (PSEL and
-  PENABLE high) until the unit answers.
-* The unit drives ``X_reg_ready`` high in the completing cycle, which may be the
-  first (a combinational answer) or later (wait states). ``X_reg_err`` and
-  ``X_reg_rdata`` are valid in that cycle.
+  PENABLE high) until the unit answers, and low once PREADY is on its way.
+* The unit drives ``X_reg_ready`` high in the cycle in which it takes the access,
+  which is the first access cycle unless the unit holds the access (a shadow
+  write after a swap, a RAM window during the clear or a commit copy).
+  ``X_reg_err`` is valid in that cycle.
 * A write takes effect in the cycle in which ``reg_X_sel`` and ``X_reg_ready`` are
   both high, and only if ``X_reg_err`` is low. The unit applies PSTRB and its own
   refusal rules.
+* A read that the unit accepts registers its data in the unit, and
+  ``X_reg_rdata`` holds it in the next cycle. CFG_C data is the registered
+  output of the RAM itself.
+
+PREADY, PSLVERR and PRDATA are flops in the register file. A local access, a
+unit's write and every refusal are answered in the cycle after they are taken.
+A unit's read is answered one cycle later, when its registered data arrives
+(``apb_fetch_q``). While an answer is pending the register file masks the access
+phase, so neither it nor a unit sees the access again. No path runs from an APB
+input to an APB output, and the weight bank's 256-word read mux ends in a flop
+inside the weight bank.
 
 Adaptation budget
 -----------------
 
 The solve schedule does not depend on the data. The phases below were measured
 in the solver's unit testbench (``make test``, ``test-solver``) and the total at
-the top level (``test-top``). The estimator's last pair is the measured 140 to 141
-clocks, against the plan's 128.
+the top level (``test-top``). The estimator hands the last pair over 141 clocks
+after the window-end beat. Its last write-back is checked against the
+specification's 144 clocks in its own unit testbench (``test-cov``).
 
 .. list-table::
    :header-rows: 1
@@ -166,7 +180,7 @@ clocks, against the plan's 128.
      - plan budget
    * - last snapshot pair in the estimator
      - 141
-     - 128
+     - 144
    * - read-out, conversion and loading
      - 265
      - 300

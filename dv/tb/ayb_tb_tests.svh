@@ -425,7 +425,7 @@ task automatic test_reset_traffic();
     rst_n <= 1'b1;
     tick(1);
 
-    // the setup phase sits in the last reset cycle, the access completes in the first
+    // the setup phase sits in the last reset cycle, the first access cycle is the first out of it
     rd_only(AYB_REG_ID);
     rd_only(elem_addr(4, AYB_ELEM_CAL));
     rd_only(beam_addr(0, AYB_BEAM_CTRL));
@@ -591,6 +591,11 @@ task automatic run_test(string name);
     "abort_engine": test_abort_engine();
     "round_floor": test_round_floor();
     "scale_strobe": test_scale_strobe();
+    "regs_strobe_qw": test_regs_strobe_ram(AYB_BEAM_CFG_QW, AYB_NUM_DOF);
+    "regs_strobe_c": test_regs_strobe_ram(AYB_BEAM_CFG_C, AYB_MAX_CONS * AYB_NUM_DOF);
+    "reset_solve_both": test_reset_solve_both();
+    "reset_solve_beam1": test_reset_solve_beam1();
+    "shadow_hold_two": test_shadow_hold_two();
     default: begin
       bit known;
       run_adaptive_test(name, known);

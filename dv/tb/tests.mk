@@ -67,3 +67,5 @@ $(ADAPT_DIR)/seed%/adapt_i3.info: dv/model/ayb_model/scenario.py dv/model/check_
 
 test-model-adaptive:
 	$(PYTHON) dv/model/test_model_adaptive.py
+
+TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam1:1 shadow_hold_two:1
