@@ -6,6 +6,20 @@ TOP := ayb_top
 PYTHON ?= python3
 export PYTHON
 
+# Every simulation build carries line coverage, so make coverage reads the data
+# of the test runs instead of building and running everything again.
+COVERAGE_VFLAGS := --coverage-line
+
+# COMPILER CACHE
+# Verilator's generated makefile picks up OBJCACHE. The cache sits in the build
+# folder because CI starts with an empty home folder, and the mutant builds
+# share it, so each recompiles only the files that its fault changes.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+endif
+
 TEST_TARGETS :=
 
 -include dv/tb/tests.mk

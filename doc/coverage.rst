@@ -53,20 +53,25 @@ with an error.
 Running
 -------
 
-``make coverage`` works in ``$(BUILD)/coverage``:
+Every simulation build carries ``--coverage-line`` (``COVERAGE_VFLAGS`` in the
+top-level makefile), so ``make test`` already leaves the coverage data and
+``make coverage`` builds nothing of its own. Assertions stay on and every model
+check runs on every log, exactly as without coverage.
 
-* The top-level testbench is built with ``TB_VFLAGS`` plus ``--coverage-line``,
-  and ``make test-top`` runs every entry of ``TB_TESTS`` with its usual checks.
-  Each run writes its own data file, named through ``TB_RUN_ARGS``.
-* Each unit target (``test-cov``, ``test-fp``, ``test-solver``) runs with
-  ``COVERAGE_VFLAGS=--coverage-line`` in a folder of links to the work tree,
-  because a unit simulation writes ``coverage.dat`` into its working folder.
-* The data files are merged into ``merged.dat`` and the report prints the table
-  below. ``uncovered.txt`` lists every line and branch arm that was not hit, with
-  its source text.
-
-The target refuses to start if a test makefile does not pass ``TB_RUN_ARGS`` or
-``COVERAGE_VFLAGS``, since every run would then write over one data file.
+* ``make test-top`` removes the data of its last run, gives each run its own
+  data file in ``$(BUILD)/tb/coverage`` through a ``+verilator+coverage+file+``
+  argument, keeps the checker output in ``test-top.out`` and writes
+  ``record.txt`` with the result and the test list.
+* Each unit target (``test-cov``, ``test-fp``, ``test-solver``) writes
+  ``coverage.dat`` in its own build folder and ``record.txt`` when it passes.
+* ``make coverage`` reuses a target's runs only when its record exists, no file
+  under ``rtl``, ``dv`` or ``sw`` is newer, and for the top level the record's
+  test list is ``TB_TESTS``. Otherwise it runs the target first, so ``make
+  coverage`` alone builds and runs every test.
+* A failed target, a missing data file or a data file older than its simulator
+  fails the report. The data files are merged into ``$(BUILD)/coverage/merged.dat``
+  and the report prints the table below. ``uncovered.txt`` lists every line and
+  branch arm that was not hit, with its source text.
 
 Exclusions
 ----------

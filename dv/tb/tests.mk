@@ -45,16 +45,25 @@ tb-build: $(TB_BIN)
 
 $(TB_BIN): $(TB_SOURCES) $(wildcard dv/tb/*.svh) $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f')
 	mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o ayb_tb -F $(RTL_F) $(TB_SOURCES) \
+	verilator $(TB_VFLAGS) $(COVERAGE_VFLAGS) --Mdir $(TB_BUILD)/obj -o ayb_tb -F $(RTL_F) $(TB_SOURCES) \
 		> $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
 # one scenario folder per seed of an adaptive test
 ADAPT_SEEDS = $(sort $(foreach entry,$(filter adapt_%,$(TB_TESTS)),$(lastword $(subst :, ,$(entry)))))
 ADAPT_STAMPS = $(foreach seed,$(ADAPT_SEEDS),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info)
 
+# Each run writes its own coverage data, and the record tells make coverage
+# which runs these are and whether they passed.
 test-top: $(TB_BIN) $(ADAPT_STAMPS)
-	$(PYTHON) dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
-		--adapt-dir $(ADAPT_DIR) --run-args '$(TB_RUN_ARGS)' -v $(TB_TESTS)
+	rm -rf $(TB_BUILD)/coverage $(TB_BUILD)/record.txt
+	mkdir -p $(TB_BUILD)/coverage
+	set -o pipefail; \
+	if $(PYTHON) -u dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
+		--adapt-dir $(ADAPT_DIR) \
+		--run-args '+verilator+coverage+file+$(TB_BUILD)/coverage/{name}_{seed}.dat $(TB_RUN_ARGS)' \
+		-v $(TB_TESTS) | tee $(TB_BUILD)/test-top.out; then result=ok; else result=failed; fi; \
+	printf 'test-top %s\ntests %s\n' $$result "$(strip $(TB_TESTS))" > $(TB_BUILD)/record.txt; \
+	test $$result = ok
 
 # ADAPTIVE SCENARIOS
 $(ADAPT_DIR)/seed%/adapt_i3.info: dv/model/ayb_model/scenario.py dv/model/check_adaptive.py

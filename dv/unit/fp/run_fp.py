@@ -280,6 +280,7 @@ def main():
     parser.add_argument("--sim", required=True, help="testbench executable")
     parser.add_argument("--work", required=True, help="folder for vector and result files")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sim-args", default="", help="extra plusargs of the simulation")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
@@ -313,7 +314,8 @@ def main():
                 f"{streams['rsqrt'][n]:08x} {value:014x} {scale:02x} {ta:08x} {shift:02x}\n"
             )
 
-    run = subprocess.run([args.sim, f"+vectors={vector_path}", f"+results={result_path}"], timeout=300)
+    run = subprocess.run([args.sim, f"+vectors={vector_path}", f"+results={result_path}", *args.sim_args.split()],
+                         timeout=300)
     if run.returncode != 0 or not result_path.exists():
         print(f"testbench failed with exit code {run.returncode}")
         print("0 passed, 1 failed")

@@ -349,6 +349,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--verbose", action="store_true")
+    parser.add_argument("--sim-args", default="", help="extra plusargs of the simulation")
     args = parser.parse_args()
     global VERBOSE
     VERBOSE = args.verbose
@@ -365,7 +366,7 @@ def main():
     if out.exists():
         out.unlink()
     run = subprocess.run([args.sim, f"+script={work / 'script.txt'}", f"+cov={work / 'cov.hex'}",
-                          f"+out={out}"], timeout=900, check=False)
+                          f"+out={out}", *args.sim_args.split()], timeout=900, check=False)
     if run.returncode != 0 or not out.exists():
         print("0 passed, 1 failed")
         print(f"FAIL: simulation exited with {run.returncode}")

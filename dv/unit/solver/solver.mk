@@ -4,10 +4,12 @@ SOLVER_BUILD := $(BUILD)/solver
 TEST_TARGETS += test-solver
 
 test-solver:
+	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage.dat
 	mkdir -p $(SOLVER_BUILD)
 	verilator --binary --timing --assert -j 2 $(COVERAGE_VFLAGS) -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_solver --Mdir $(SOLVER_BUILD)/obj_dir -o tb_solver \
 	  +incdir+rtl/include -F rtl/common/common.f \
 	  -F rtl/solver/solver.f dv/checkers/ayb_solver_chk.sv dv/unit/solver/tb_solver.sv
 	$(PYTHON) dv/unit/solver/run_solver.py --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
-	  --work $(SOLVER_BUILD)/run
+	  --work $(SOLVER_BUILD)/run --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage.dat
+	echo "test-solver ok" > $(SOLVER_BUILD)/record.txt
