@@ -82,8 +82,13 @@ not found exactly once, the row is reported as ``line-gone``. When a line has on
 and its text stands more than once in the file, the recorded line number is
 moved with it, so the row keeps its fault. The named test then
 runs with make in that tree, so it builds from the mutated copy without any
-change to the test makefiles. Three rows run at a time. One more tree, with the
-RTL unchanged, runs every named test as a baseline.
+change to the test makefiles. Each row builds in its own folder with two compile
+jobs, and as many rows run side by side as the cores allow (``nproc`` over two,
+at least one). Every build compiles through one ccache folder in the build
+folder, so a row recompiles only the C++ files that its fault changes. One more
+tree per make target, with the RTL unchanged, runs every named test of that
+target as a baseline. A proof named by an ``equivalent`` row runs at the start,
+beside the rows.
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +107,8 @@ RTL unchanged, runs every named test as a baseline.
      - no simulator was built; the row is not a kill and leaves the table
    * - ``time-out``
      - the wall-clock limit (40 minutes per row) or a script's own run limit was
-       reached; not a kill
+       reached; not a kill, and the row fails. A hang is caught by the
+       testbench's own cycle watchdog, which counts as a kill
    * - ``not-judged``
      - the test also fails on the unchanged RTL, so the failure proves nothing
    * - ``line-gone``

@@ -14,6 +14,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
 SNAPSHOT = ROOT
+BUILD_JOBS = 2
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "note"]
 OPERATORS = ["invert_condition", "and_or", "add_sub", "relation", "swap_branches",
              "flip_constant_bit", "drop_inversion", "drop_term", "off_by_one"]
@@ -332,14 +333,17 @@ def make_tree(name, row=None):
     return tree, f"applied at line {number + 1}"
 
 
-def run_make(tree, test, timeout):
+def run_make(tree, test, timeout, log_name="run.log"):
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
-    log = tree / "run.log"
+    # Every tree compiles into one cache, so a row recompiles only what its fault changed.
+    env.setdefault("CCACHE_DIR", str(WORK.parent / "ccache"))
+    log = tree / log_name
     start = time.time()
     with log.open("w") as handle:
         try:
-            result = subprocess.run(["make", "-C", str(tree), "BUILD=build", *test.split()], stdout=handle,
-                                    stderr=subprocess.STDOUT, env=env, timeout=timeout)
+            result = subprocess.run(["make", "-C", str(tree), "BUILD=build", f"TB_JOBS={BUILD_JOBS}", "TB_PAR=1",
+                                     *test.split()], stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                    timeout=timeout)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
@@ -356,10 +360,12 @@ def judge(tree, test, code, log):
     if not binary.exists():
         lines = [line for line in text.splitlines() if "%Error" in line] or text.splitlines()[-3:]
         return "build-error", lines[0].strip() if lines else "no output"
-    if "TimeoutExpired" in text:
+    if "TimeoutExpired" in text or "still running after" in text:
         return "time-out", "simulator run hit the script's wall-clock limit"
     if test.startswith("test-top"):
         outs = "".join(path.read_text(errors="replace") for path in (tree / "build/tb").glob("*.out"))
+        if "still running after" in outs:
+            return "time-out", "simulator run hit the script's wall-clock limit"
         if "$finish" not in outs and not KILL_PATTERNS.search(outs):
             return "time-out", "simulation ended without an error or a finish"
         text = outs + text
@@ -392,13 +398,13 @@ def run_row(row, timeout):
     return row, status, evidence, seconds
 
 
-def run_baseline(tests, timeout):
-    tree, _ = make_tree("baseline")
+def run_baseline(target, tests, timeout):
+    """Run the named tests of one make target on the unchanged RTL, in one tree so it builds once."""
+    tree, _ = make_tree(f"baseline-{target}")
     results = {}
-    for test in tests:
-        code, _, log = run_make(tree, test, timeout)
+    for number, test in enumerate(tests, 1):
+        code, _, log = run_make(tree, test, timeout, f"run_{number}.log")
         results[test] = judge(tree, test, code, log)
-        shutil.copy(log, tree / f"run_{len(results)}.log")
     return results
 
 
@@ -407,27 +413,35 @@ def run(units, ids, jobs, timeout):
     if not rows:
         print("no rows selected")
         return 1
-    # Unit-testbench rows go first, the top-level builds last.
-    rows.sort(key=lambda row: (row["test"].startswith("test-top"), row["test"] != "test-cov", row["id"]))
-    tests = sorted({row["test"] for row in rows})
+    # Longest first: the proofs and the top-level builds, then the unit rows.
+    rows.sort(key=lambda row: (not row["test"].startswith("test-top"), row["test"] != "test-solver", row["id"]))
+    targets = {}
+    for row in rows:
+        targets.setdefault(row["test"].split()[0], set()).add(row["test"])
+    names = sorted({name.group(1) for name in (re.search(r"proof (\S+\.eqy)", row["note"]) for row in rows
+                                                if row["note"].startswith("equivalent:")) if name})
     global SNAPSHOT
     SNAPSHOT = make_snapshot()
     outcome = {}
+    print(f"{len(rows)} rows, {jobs} at a time, {BUILD_JOBS} build jobs each", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = pool.submit(run_baseline, tests, timeout)
+        # A proof runs whatever its rows do, so that it never waits for the last row.
+        proving = {name: pool.submit(prove, name, timeout) for name in names}
+        baselines = [pool.submit(run_baseline, target, sorted(tests), timeout)
+                     for target, tests in sorted(targets.items(), key=lambda item: item[0] != "test-top")]
         futures = [pool.submit(run_row, row, timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, evidence, seconds = future.result()
             outcome[row["id"]] = (status, evidence, seconds)
             print(f"{row['id']} {status} ({seconds:.0f} s): {evidence}", flush=True)
-        base = baseline.result()
+        base = {}
+        for baseline in baselines:
+            base.update(baseline.result())
+        proofs = {name: future.result() for name, future in proving.items()}
     # A survivor counts as equivalent only when the proof named in its note passes.
-    proofs = {}
     for row in rows:
         name = re.search(r"proof (\S+\.eqy)", row["note"])
         if outcome[row["id"]][0] == "survived" and row["note"].startswith("equivalent:") and name:
-            if name.group(1) not in proofs:
-                proofs[name.group(1)] = prove(name.group(1), timeout)
             proved, evidence = proofs[name.group(1)]
             outcome[row["id"]] = ("equivalent" if proved else "survived", f"test passed, {evidence}",
                                   outcome[row["id"]][2])
@@ -458,7 +472,7 @@ def run(units, ids, jobs, timeout):
     if len(waivers) > MAX_WAIVED:
         print(f"{len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVED} allowed")
         failed += 1
-    print(f"{failed} of {len(rows)} rows neither killed nor explained; details in build/mutants/results.tsv")
+    print(f"{failed} of {len(rows)} rows neither killed nor explained; details in {WORK / 'results.tsv'}")
     return 1 if failed else 0
 
 
@@ -469,14 +483,22 @@ def main():
     add.add_argument("--per-class", type=int, default=15)
     go = sub.add_parser("run")
     go.add_argument("--units", default="")
-    go.add_argument("--jobs", type=int, default=3)
+    go.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 for the cores over the build jobs")
+    go.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one row")
     go.add_argument("--timeout", type=int, default=2400)
     go.add_argument("ids", nargs="*")
+    for command in (add, go):
+        command.add_argument("--build", default=str(ROOT / "build"), help="build folder")
     args = parser.parse_args()
+    global WORK, BUILD_JOBS
+    WORK = Path(args.build).resolve() / "mutants"
     if args.command == "draw":
         draw(args.per_class)
         return 0
-    return run(args.units.split(), args.ids, args.jobs, args.timeout)
+    BUILD_JOBS = args.build_jobs
+    cores = len(os.sched_getaffinity(0))
+    jobs = args.jobs or max(1, cores // BUILD_JOBS)
+    return run(args.units.split(), args.ids, jobs, args.timeout)
 
 
 if __name__ == "__main__":

@@ -1,10 +1,13 @@
 # Units whose own tests pass in this landing. Only their rows run in CI.
 MUTANTS_CI_UNITS := cov fp solver wbank ingest regs
 
+# Rows run side by side, as many as the cores allow with two compile jobs each.
+MUTANTS_RUN := $(PYTHON) scripts/mutants.py run --build $(BUILD) --build-jobs 2
+
 .PHONY: mutants mutants-ci
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 4
+	$(MUTANTS_RUN)
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --jobs 4 --units "$(MUTANTS_CI_UNITS)"
+	$(MUTANTS_RUN) --units "$(MUTANTS_CI_UNITS)"
