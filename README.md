@@ -65,8 +65,9 @@ Open items and misses are listed in `doc/known_issues.rst`.
 ## Build and test
 
 The project needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
-SymbiYosys, eqy, GCC and Python 3.11 with NumPy and SciPy. NumPy and SciPy are
-installed with pip by `.ci/run`. The full check, as CI runs it:
+SymbiYosys, eqy, GCC, ccache and Python 3.11 with NumPy and SciPy. `.ci/run`
+installs ccache with apt-get and NumPy and SciPy with pip. The full check, as CI
+runs it:
 
 ```
 make lint test elab coverage formal mutants-ci
@@ -86,6 +87,16 @@ make lint test elab coverage formal mutants-ci
   and run against its test.
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
   (`SYNTH_TOP=ayb_<unit>` for one unit), outside CI.
+
+`.ci/run` runs these targets one at a time, so that each is timed and a failure
+does not stop the others, and ends with the count of passed and failed targets.
+
+Every testbench is built once, with line coverage and assertions on. `make test`
+leaves each run's coverage data and a record of its result, and `make coverage`
+merges that data with no build of its own. Run alone, or after a change to a
+source file, `make coverage` runs the tests first. The mutant rows run side by
+side, as many as `nproc` allows with two compile jobs each, and share one ccache
+folder under `build/` with the test builds.
 
 ## Layout
 
