@@ -15,7 +15,7 @@ COVERAGE_TOP_RECORD = tests $(strip $(TB_TESTS))
 # design or testbench is never counted.
 COVERAGE_SOURCES := rtl dv sw Makefile
 COVERAGE_NEWER = find $(COVERAGE_SOURCES) -type f -not -path '*/__pycache__/*' \
-	-not -path 'dv/coverage/*' -newer $(1) -print -quit
+	-not -path 'dv/coverage/*' -not -path 'dv/mutants/*' -newer $(1) -print -quit
 
 .PHONY: coverage coverage-runs
 
