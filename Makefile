@@ -8,9 +8,8 @@ export PYTHON
 
 # The model checks run one process per core already. OpenBLAS would add a thread
 # per core in each of them, which on these small matrices only spins, so every
-# check gets one thread.
+# check gets one thread. OMP_NUM_THREADS is left alone because nproc obeys it.
 export OPENBLAS_NUM_THREADS := 1
-export OMP_NUM_THREADS := 1
 
 # Every simulation build carries line coverage, so make coverage reads the data
 # of the test runs instead of building and running everything again.
