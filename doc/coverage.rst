@@ -114,7 +114,7 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` on the RTL of this landing, over the 45 top-level runs
+We ran ``make coverage`` on the RTL of this landing, over the 48 top-level runs
 and the three unit testbenches. It passed, with all 31 cover points hit.
 
 .. list-table::
@@ -179,8 +179,8 @@ The top-level runs alone reach 93.2% of the lines and 90.2% of the branches. Wha
 only the unit testbenches reach is in the solver and the estimator: the abort and
 flush paths (``abort_engine`` should reach them once it passes), the non-finite
 and shift-range fault causes, deferred windows and most of the reciprocal square
-root table. The whole target took 20 minutes on a loaded
-machine, of which 13 minutes were the top-level build.
+root table. Run after ``make test``, the target built and ran nothing and took
+3 seconds, and it gave the same figures as the table above.
 
 Before the register and engine tests joined the list, the top-level runs and the
 unit testbenches left the ENGINE_CTRL write in ``ayb_regs`` and the automatic

@@ -43,10 +43,11 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-* The CI run takes about 75 minutes on 8 cores, over the half-hour aim (lint, test
-  and elab about 20 minutes, coverage about 20, formal 1, mutants about 30),
-  because coverage and every top-level mutant row need their own Verilator build
-  of the whole design (5 to 8 minutes each).
+* The CI targets took 2,020 s (34 minutes) in all when timed one by one on 8
+  cores shared with other jobs, over the half-hour aim, with 1,165 s of it in
+  ``make mutants-ci`` (README, Build and test). Their CPU time was 3,111 s, and the
+  estimate for 2 cores is 44 minutes. The full ``.ci/run`` has not been timed in
+  one piece on an idle machine.
 * The combiner alone is about 1.6 million cells before placement, so a layout of
   the whole block will have to run at reduced sizes or unit by unit.
 * Only beam 0 is made adaptive in the register and reset tests. Both beams adapt

@@ -160,8 +160,12 @@ first run, so it failed on the unchanged RTL too. In the second run it was kille
 M23 drops the strobe mask from the data term of the bank's scale write, so a host
 write to SHADOW_SCALE with a partial PSTRB also sets the bits of the other byte.
 It survived ``regs_basic``. The register test ``regs_strobe`` writes every strobe
-pattern to SHADOW_SCALE and kills it, so the row now names that test. A top-level
-row takes 6 to 8 minutes here, nearly all of it in the Verilator build.
+pattern to SHADOW_SCALE and kills it, so the row now names that test.
+
+A later run of ``make mutants-ci``, with four rows at a time and the compiler
+cache, again killed 27 rows and proved the same 3 equivalent. A top-level row
+took 104 to 490 seconds and a unit row 7 to 146 seconds, on 8 cores that other
+jobs shared.
 
 .. list-table::
    :header-rows: 1
