@@ -27,8 +27,8 @@ The block has one clock domain and one reset.
   low, lane beats are ignored (they are neither counted nor delivered), both
   ``tvalid`` outputs are low and ``irq`` is low. An APB access that is in progress
   when reset is asserted is abandoned.
-* In the first cycle out of reset, a lane beat is accepted and an APB access
-  completes normally.
+* In the first cycle out of reset, a lane beat is accepted, and an APB access
+  whose first access cycle it is completes normally (see *APB access*).
 
 There is no other reset. The adaptive engine has a soft abort (ENGINE_CTRL.ABORT),
 described below, which leaves the streaming path and all registers alone.
@@ -146,9 +146,8 @@ only). The position p is not affected by a preset.
 Timing of settings
 ~~~~~~~~~~~~~~~~~~
 
-A setting written by an APB access that completes in cycle c (PSEL, PENABLE and
-PREADY high in c) applies to every beat that is on the lane ports in cycle c or
-later. This holds for calibration, alignment, beam enable, counter preset and
+A setting written by an APB access taken in cycle t (see *APB access*) applies
+to every beat that is on the lane ports in cycle t or later. This holds for calibration, alignment, beam enable, counter preset and
 manual arm. Both samples of a beat always see the same settings.
 
 Latency
@@ -273,9 +272,10 @@ Ownership of the shadow
 * A bank stays referenced until the last sample tagged with it has passed stage 8
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
-  the ports in cycle c, a shadow write that completes in cycle c + 1 or earlier
-  lands in the bank that goes live, and a later one is held and completes no
-  earlier than cycle c + 9. SHADOW_BUSY is high in cycles c + 2 to c + 8.
+  the ports in cycle c, a shadow write taken in cycle c + 1 or earlier lands in
+  the bank that goes live, and a later one is held, taken no earlier than cycle
+  c + 9 and completes no earlier than cycle c + 10. SHADOW_BUSY is high in cycles
+  c + 2 to c + 8.
 * The live bank can never be written. LIVE_W, LIVE_SCALE and LIVE_TTD read it.
 
 Adaptive engine
@@ -308,6 +308,15 @@ unique entries R[i][j], j = i + s mod 64 for s = 0..31 and every i, and
 s = 32 for i < 32, are exact 48-bit sums. The estimator hands the finished window to
 the solver and then starts afresh. The next window's first snapshots overwrite the
 previous sums, so no state of a window reaches the next.
+
+The sums of a window are complete at most 144 cycles after its window-end beat.
+If that beat is on the lane ports in cycle c, the write-back of the last
+accumulator row for the window's final snapshot pair is in cycle c + 144 or
+earlier, and the read-out to the solver can start in the cycle after it. The
+figure covers the six cycles until the last snapshot reaches the estimator and
+the 64 reads and 64 write-backs of the pair on the one-port accumulator RAM, each
+write-back at least three cycles after its read. It is part of the adaptation
+time.
 
 Beam configuration
 ~~~~~~~~~~~~~~~~~~
@@ -387,11 +396,42 @@ response to the constraint vector c_j equal to conj(f_j).
 
 SOLVE_DONE is set at the end of every solve, also when no beam took part or every
 result was discarded. The cause field of a beam that did not take part reads 0.
+SOLVE_STATUS, SOLVE_CYCLES and INT_STATUS.SOLVE_DONE take the values of a solve
+together, no later than 8 cycles after the cycle that SOLVE_CYCLES counts to
+(below). A read taken in those 8 cycles can return the values before or after
+the solve, and a read taken later returns the new ones.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
-the ports to the cycle in which the last shadow write of that solve completed. The
-schedule does not depend on the data, so for a given set of participating beams
-and no held shadow write the value is a constant of the design.
+the ports to the cycle of the last shadow write of that solve. With no beam taking
+part it counts to the cycle in which the write phase ends. It is updated when the
+solve ends, and an aborted solve leaves it unchanged. The schedule depends on
+nothing but the beams taking part. The data, faults, LOADING, valid gaps and the
+clock at which the window started do not change it, so every solve gives exactly
+the value of its set:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - beams taking part
+     - SOLVE_CYCLES
+   * - 0 and 1
+     - 13,231
+   * - 0
+     - 13,165
+   * - 1
+     - 13,167
+   * - none
+     - 13,106
+
+The new weights of a solve are therefore written 13,231 clocks after its
+window-end beat at the latest. A beam that leaves the solve (ADAPTIVE cleared)
+is written no further. The value then lies between that of the beams that stayed
+and that of the set at the window end, or, if no beam stayed but one had been
+written, it is the clock of that last write. A swap holds the shadow writes of
+its beam for a few cycles, but a beam that takes part is swapped only before the
+window-end beat or after its own last write. None of its writes is held, so the
+values above are exact.
 
 Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
@@ -426,17 +466,84 @@ RUN keeps its written value.
 APB access
 ----------
 
-* Register accesses complete with no wait state: PREADY is high in the first
-  access cycle.
-* CFG_C and CFG_QW sit in one-port RAM. Their accesses take at least one wait state,
-  and more while the engine uses the RAM (at most 400 cycles, during a constraint
-  load, a commit copy of 257 cycles, or the clear of the constraint RAMs in the
-  256 cycles after reset).
-* Shadow writes are held while the bank is still referenced (at most 9 wait states
-  after a swap).
+PREADY, PRDATA and PSLVERR are driven from flops, so nothing on the APB inputs
+reaches an output in the same cycle. We call the cycles of a transfer in which
+PSEL and PENABLE are both high its access cycles. PREADY is never high in the
+first access cycle, so every access has at least one wait state.
+
+The block takes every access in exactly one of its access cycles, called the
+cycle t of the access. In t a write changes state, a read samples the data it
+returns, and a refused access is refused. The access completes (PREADY high) in
+cycle c = t + 1, or c = t + 2 for a read whose data comes from the weight bank or
+the configuration store. The wait states of an access are c minus its first
+access cycle. Everywhere else in this document, the cycle of an access, of a
+write or of a request means its cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - access
+     - taken in (t)
+     - wait states
+   * - every refused access (unmapped address, read-only register, PPROT[0] low,
+       bad PSTRB, shadow not owned, refused commit or arm, pending write while
+       COMMIT_BUSY, out-of-range value), whatever its address
+     - first access cycle
+     - 1
+   * - read of a register of the global block other than COUNTER_LO and
+       COUNTER_HI, of the element block, BEAM_CTRL or BEAM_STATUS
+     - first access cycle
+     - 1
+   * - write to any register or field outside CFG_QW, CFG_C and the shadow
+     - first access cycle
+     - 1
+   * - read of COUNTER_LO, COUNTER_HI, ARM_LO, ARM_HI, SHADOW_SCALE,
+       SHADOW_TTD_LO, SHADOW_TTD_HI, SHADOW_W, LIVE_SCALE, LIVE_TTD_LO,
+       LIVE_TTD_HI, LIVE_W, CFG_COMMIT, CFG_K, CFG_SCALE, CFG_TTD_LO, CFG_TTD_HI
+       or CFG_F
+     - first access cycle
+     - 2
+   * - write to SHADOW_SCALE, SHADOW_TTD_LO, SHADOW_TTD_HI or SHADOW_W
+     - first access cycle in which the beam's shadow is not held
+     - 1 to 13
+   * - write to CFG_QW or CFG_C
+     - first access cycle that is not in the clear of the constraint RAMs
+     - 1 to 257
+   * - read of CFG_QW or CFG_C
+     - first access cycle in which the beam's constraint RAM is free
+     - 2 to 515
+
+* A write with PSTRB = 0000 is timed as a write, whether it is accepted or
+  refused.
+* A shadow write is held only when it is accepted and its PSTRB is not 0000. The
+  shadow of a beam is held in cycles s + 2 to s + 8 after a swap of that beam
+  whose swap sample's beat is on the lane ports in cycle s (see *Ownership of the
+  shadow*), which is when SHADOW_BUSY reads high. A write taken in cycle s + 1 or
+  earlier lands in the bank that goes live. A held write is taken in the first
+  cycle after the hold, which is s + 9 unless a later swap of the beam extends
+  the hold. A write waits at most 8 wait states for one swap. It can wait for two,
+  and then takes up to 13, only when the host armed the second swap in the cycle
+  in which the first was decided. A third swap cannot follow, because it would
+  need an arm while the write is held.
+* The constraint RAMs are cleared in the first 256 cycles out of reset (both
+  beams), and a beam's RAM is busy with its commit copy from the cycle after the
+  commit is taken (or from the cycle the waiting commit starts) until the cycle
+  in which the commit takes effect, 257 cycles. An accepted write to CFG_QW or
+  CFG_C waits only for the clear, because a copy always runs under COMMIT_BUSY,
+  which refuses it. A read waits for both, so a read that starts in the clear
+  can also wait for a commit copy that starts at its end. The engine's own
+  reads of the committed copy never delay the host.
+* PREADY is high for exactly one cycle per access, its completing cycle. PRDATA
+  and PSLVERR are zero in every other cycle. PRDATA is zero for a write and for a
+  refused read. The next transfer starts with its setup phase as APB4 requires.
+* While the block is in reset, including the synchronizer's release cycle,
+  PREADY is low. An access in progress when reset is asserted is abandoned. An
+  access whose first access cycle is the first cycle out of reset completes
+  normally with the wait states above. If the host keeps PSEL and PENABLE high
+  through the reset, that cycle counts as the first access cycle.
 * Writes need PPROT[0] high (privileged). An unprivileged write is refused with
-  PSLVERR at once, with no wait state, on every address including CFG_C and
-  CFG_QW. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
+  PSLVERR on every address, including CFG_C and CFG_QW, with one wait state. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
 * PSTRB: registers and flop-backed windows update only the bytes whose strobe is
   set. Command registers (COUNTER_LO, ARM_LO, CFG_COMMIT, ENGINE_CTRL) and the RAM
   windows (CFG_C, CFG_QW) take a write only with PSTRB = 1111 and refuse any
@@ -507,8 +614,8 @@ Global block
      - RW
      - 0
      - read: counter [31:0], and latches [47:32] for COUNTER_HI. A read that
-       completes in cycle c returns the index that a valid beat on the lane ports
-       in cycle c - 1 takes or would take. Write: loads {COUNTER_HI holding
+       is taken in cycle t returns the index that a valid beat on the lane ports
+       in cycle t - 1 takes or would take. Write: loads {COUNTER_HI holding
        register, value}; an odd value is refused
    * - 0x01C
      - COUNTER_HI
@@ -557,7 +664,9 @@ Global block
      - SOLVE_CYCLES
      - RO
      - 0
-     - clocks from window end to the last shadow write of the last solve
+     - clocks from the window-end beat to the last shadow write of the last
+       finished solve, a constant for each set of beams taking part (see *Solve
+       and result*)
 
 Beam fault causes: 0 none, 1 shared fault, 2 Gram pivot, 3 non-finite value,
 4 exponent or shift out of range.
@@ -778,8 +887,8 @@ Requests that meet
    * - case
      - outcome
    * - host write to a shadow in the cycles after its swap
-     - held with wait states until the bank is free, then written (no earlier than
-       cycle c + 9)
+     - held with wait states until the bank is free, then taken (no earlier than
+       cycle c + 9, completing no earlier than c + 10)
    * - host write to the shadow of an adaptive beam
      - refused with PSLVERR, no effect
    * - arm and swap of the same beam in one cycle
@@ -808,8 +917,9 @@ Requests that meet
      - waits for the next configuration point, COMMIT_BUSY set
    * - pending-configuration write while COMMIT_BUSY
      - refused with PSLVERR
-   * - host access to CFG_C or CFG_QW while the engine uses that RAM
-     - wait states until the engine's access ends; order between them is the
+   * - host access to CFG_C or CFG_QW while the clear after reset or a commit
+       copy uses that RAM
+     - wait states until the clear or copy ends; order between them is the
        engine's first
    * - abort during a bank write
      - writes stop, no swap, the live bank stays

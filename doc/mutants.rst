@@ -167,6 +167,12 @@ cache, again killed 27 rows and proved the same 3 equivalent. A top-level row
 took 104 to 490 seconds and a unit row 7 to 146 seconds, on 8 cores that other
 jobs shared.
 
+Since these runs the register file's APB response has moved into flops, and the
+line of M22 (the combinational PRDATA assignment) is gone. The runner reports M22
+as ``line-gone``, which fails ``make mutants-ci`` until the row leaves the table.
+The rows M04 and M05 moved with the configuration store's registered read data,
+and their line numbers follow.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 9 10 18 28 28

@@ -6,6 +6,11 @@ TB_JOBS ?= $(shell nproc)
 TB_PAR ?= $(shell nproc)
 ADAPT_DIR := $(TB_BUILD)/adaptive
 
+# Python checks run on one OpenBLAS thread, because the extra threads spin while
+# they wait and cost several times the CPU time of the check itself.
+OPENBLAS_NUM_THREADS ?= 1
+export OPENBLAS_NUM_THREADS
+
 # test:seed
 TB_TESTS := \
 	regs_basic:1 \
@@ -71,3 +76,5 @@ $(ADAPT_DIR)/seed%/adapt_i3.info: dv/model/ayb_model/scenario.py dv/model/check_
 
 test-model-adaptive:
 	$(PYTHON) dv/model/test_model_adaptive.py
+
+TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam1:1 shadow_hold_two:1
