@@ -337,6 +337,9 @@ def run_make(tree, test, timeout, log_name="run.log"):
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
     # Every tree compiles into one cache, so a row recompiles only what its fault changed.
     env.setdefault("CCACHE_DIR", str(WORK.parent / "ccache"))
+    # The test makefiles take their job counts from nproc, which obeys OMP_NUM_THREADS,
+    # so that each row builds with its own share of the cores.
+    env["OMP_NUM_THREADS"] = str(BUILD_JOBS)
     log = tree / log_name
     start = time.time()
     with log.open("w") as handle:
