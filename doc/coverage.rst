@@ -53,20 +53,25 @@ with an error.
 Running
 -------
 
-``make coverage`` works in ``$(BUILD)/coverage``:
+Every simulation build carries ``--coverage-line`` (``COVERAGE_VFLAGS`` in the
+top-level makefile), so ``make test`` already leaves the coverage data and
+``make coverage`` builds nothing of its own. Assertions stay on and every model
+check runs on every log, exactly as without coverage.
 
-* The top-level testbench is built with ``TB_VFLAGS`` plus ``--coverage-line``,
-  and ``make test-top`` runs every entry of ``TB_TESTS`` with its usual checks.
-  Each run writes its own data file, named through ``TB_RUN_ARGS``.
-* Each unit target (``test-cov``, ``test-fp``, ``test-solver``) runs with
-  ``COVERAGE_VFLAGS=--coverage-line`` in a folder of links to the work tree,
-  because a unit simulation writes ``coverage.dat`` into its working folder.
-* The data files are merged into ``merged.dat`` and the report prints the table
-  below. ``uncovered.txt`` lists every line and branch arm that was not hit, with
-  its source text.
-
-The target refuses to start if a test makefile does not pass ``TB_RUN_ARGS`` or
-``COVERAGE_VFLAGS``, since every run would then write over one data file.
+* ``make test-top`` removes the data of its last run, gives each run its own
+  data file in ``$(BUILD)/tb/coverage`` through a ``+verilator+coverage+file+``
+  argument, keeps the checker output in ``test-top.out`` and writes
+  ``record.txt`` with the result and the test list.
+* Each unit target (``test-cov``, ``test-fp``, ``test-solver``) writes
+  ``coverage.dat`` in its own build folder and ``record.txt`` when it passes.
+* ``make coverage`` reuses a target's runs only when its record exists, no file
+  under ``rtl``, ``dv`` or ``sw`` is newer, and for the top level the record's
+  test list is ``TB_TESTS``. Otherwise it runs the target first, so ``make
+  coverage`` alone builds and runs every test.
+* A failed target, a missing data file or a data file older than its simulator
+  fails the report. The data files are merged into ``$(BUILD)/coverage/merged.dat``
+  and the report prints the table below. ``uncovered.txt`` lists every line and
+  branch arm that was not hit, with its source text.
 
 Exclusions
 ----------
@@ -109,7 +114,7 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` on the RTL of this landing, over the 45 top-level runs
+We ran ``make coverage`` on the RTL of this landing, over the 48 top-level runs
 and the three unit testbenches. It passed, with all 31 cover points hit.
 
 .. list-table::
@@ -174,8 +179,8 @@ The top-level runs alone reach 93.2% of the lines and 90.2% of the branches. Wha
 only the unit testbenches reach is in the solver and the estimator: the abort and
 flush paths (``abort_engine`` should reach them once it passes), the non-finite
 and shift-range fault causes, deferred windows and most of the reciprocal square
-root table. The whole target took 20 minutes on a loaded
-machine, of which 13 minutes were the top-level build.
+root table. Run after ``make test``, the target built and ran nothing and took
+3 seconds, and it gave the same figures as the table above.
 
 Before the register and engine tests joined the list, the top-level runs and the
 unit testbenches left the ENGINE_CTRL write in ``ayb_regs`` and the automatic

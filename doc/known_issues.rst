@@ -70,12 +70,6 @@ Missed or unmeasured targets
 Weaknesses
 ----------
 
-* The CI run took about 75 minutes on 8 cores, over the half-hour aim (lint, test
-  and elab about 20 minutes, coverage about 20, formal 1, mutants about 30),
-  because coverage and every top-level mutant row need their own Verilator build
-  of the whole design, which took 5 to 8 minutes each. That build now takes
-  about 45 seconds and ``make test`` about 6 minutes. The whole CI run has not
-  been timed since.
 * The combiner alone is about 4.2 million cells before placement (3.9 million of
   them in its 256 tap products), so the block is laid out unit by unit, and most
   units only at a reduced size.
