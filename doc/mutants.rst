@@ -168,10 +168,13 @@ took 104 to 490 seconds and a unit row 7 to 146 seconds, on 8 cores that other
 jobs shared.
 
 Since these runs the register file's APB response has moved into flops, and the
-line of M22 (the combinational PRDATA assignment) is gone. The runner reports M22
-as ``line-gone``, which fails ``make mutants-ci`` until the row leaves the table.
-The rows M04 and M05 moved with the configuration store's registered read data,
-and their line numbers follow.
+line of M22 (the combinational PRDATA assignment) is gone, so M22 has left the
+table. The rows M04 and M05 moved with the configuration store's registered read
+data, and M14 and M23 with the weight bank's size parameter, and their line
+numbers follow. ``scripts/mutants.py draw --per-class 1`` then added one row of
+each class from the same random source, M31 and M32. Both are killed by their
+own tests in a run of ``python3 scripts/mutants.py run M31 M32`` (below). The table holds
+31 rows.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +317,7 @@ and their line numbers follow.
      - datapath
      - swap branches
      - ``make test-top TB_TESTS=regs_basic:1``
-     - killed: MISMATCH read 0x0000 in cycle 8: expected pslverr 0 data 0x41594246 (open bits 0x00000000), seen pslverr 0 ...
+     - killed in the earlier runs; left the table when its line was removed
    * - M23
      - wbank
      - datapath
@@ -363,3 +366,15 @@ and their line numbers follow.
      - flip constant bit
      - ``make test-fp``
      - killed: add: 5893 passed, 118 failed (tie 474, overflow 39, underflow 106, zero in 223, nonfinite in 240, cancel 221)
+   * - M31
+     - fp
+     - control
+     - drop inversion
+     - ``make test-fp``
+     - killed: add: 5810 passed, 201 failed
+   * - M32
+     - solver
+     - datapath
+     - swap branches
+     - ``make test-solver``
+     - killed: FAIL: case 0 (two interferers, K 1 and 4) status: status 00200004, model 00000000
