@@ -76,7 +76,7 @@ the figures below. It fails on a negative slack, an unrouted net, a DRC
 violation, a port without delays, or a report it cannot read. `make pnr-report`
 prints one line for each layout in the build folder.
 
-The whole block is about 4.5 million cells, so it is laid out unit by unit. A
+The whole block is about 7.4 million cells (`make synth`), so it is laid out unit by unit. A
 unit of at most 40,000 synthesized cells is laid out whole. A larger one is laid
 out at a reduced size, set by its own parameter in the same RTL (`NUM_ELEM`,
 `NUM_DOF`, `NUM_MAC`, whose defaults are the full size), or as its repeated
@@ -115,7 +115,8 @@ make lint test elab coverage formal mutants-ci
   register header), the adaptive model self-test and the top-level testbench with
   its reference model.
 - `make elab`: Yosys elaboration, failing on any latch, combinational loop,
-  undriven or multiply driven net.
+  undriven or multiply driven net, or any output port that an input port reaches
+  without a flop in between.
 - `make coverage`: line and branch coverage of the RTL over every test, with the
   test plan's cover points.
 - `make formal`: SymbiYosys proofs of the weight bank, configuration store,
@@ -129,9 +130,37 @@ make lint test elab coverage formal mutants-ci
   output (both TVALIDs and TUSERs, PREADY, PSLVERR, IRQ) checked in every cycle
   from the release of reset, an APB access in the first cycle and streaming beats
   on both beams, outside CI. The combiner's tap products stay RTL.
-
 - `make pnr`: place and route of one module through the OpenROAD flow, with
   timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
+
+### CI
+
+`.ci/run` runs these targets one at a time, so that each is timed and a failure
+does not stop the others, and ends with the count of passed and failed targets.
+
+Every testbench is built once, with line coverage and assertions on. `make test`
+leaves each run's coverage data and a record of its result, and `make coverage`
+merges that data with no build of its own. Run alone, or after a change to a
+source file, `make coverage` runs the tests first. The mutant rows run side by
+side, as many as `nproc` allows with two compile jobs each, and share one ccache
+folder under `build/` with the test builds.
+
+We timed each target once on an 8-core machine that other jobs shared (load
+average 15 to 60), from an empty build folder and an empty compiler cache. The
+full `.ci/run` has not been timed in one piece. The 2-core figures are estimates,
+not measurements. A target's wall time W and CPU time C (user and system, from
+`/usr/bin/time`) split it into a serial part and a part spread over 8 cores, and
+the same parts on 2 cores give W + 3(C - W)/7, or W when C is smaller.
+
+| target | wall time, 8 cores | CPU time | estimate, 2 cores |
+| --- | --- | --- | --- |
+| `make lint` | 93 s | 8 s | 93 s |
+| `make test` | 456 s | 790 s | 599 s |
+| `make elab` | 166 s | 18 s | 166 s |
+| `make coverage` after `make test` | 3 s | 1 s | 3 s |
+| `make formal` | 137 s | 36 s | 137 s |
+| `make mutants-ci` | 1,165 s | 2,258 s | 1,633 s |
+| total | 2,020 s (34 minutes) | 3,111 s | 2,631 s (44 minutes) |
 
 ## Synthesis
 
@@ -181,33 +210,6 @@ placement; slack of data pins):
 | register file | 5,123 | 782 | 0 | 725 | +759 |
 | reset synchronizer | 5 | 2 | 0 | 1 | not timed |
 | whole block | 7,402,178 | 290,279 | 33 | 869,307 | +262 |
-
-`.ci/run` runs these targets one at a time, so that each is timed and a failure
-does not stop the others, and ends with the count of passed and failed targets.
-
-Every testbench is built once, with line coverage and assertions on. `make test`
-leaves each run's coverage data and a record of its result, and `make coverage`
-merges that data with no build of its own. Run alone, or after a change to a
-source file, `make coverage` runs the tests first. The mutant rows run side by
-side, as many as `nproc` allows with two compile jobs each, and share one ccache
-folder under `build/` with the test builds.
-
-We timed each target once on an 8-core machine that other jobs shared (load
-average 15 to 60), from an empty build folder and an empty compiler cache. The
-full `.ci/run` has not been timed in one piece. The 2-core figures are estimates,
-not measurements. A target's wall time W and CPU time C (user and system, from
-`/usr/bin/time`) split it into a serial part and a part spread over 8 cores, and
-the same parts on 2 cores give W + 3(C - W)/7, or W when C is smaller.
-
-| target | wall time, 8 cores | CPU time | estimate, 2 cores |
-| --- | --- | --- | --- |
-| `make lint` | 93 s | 8 s | 93 s |
-| `make test` | 456 s | 790 s | 599 s |
-| `make elab` | 166 s | 18 s | 166 s |
-| `make coverage` after `make test` | 3 s | 1 s | 3 s |
-| `make formal` | 137 s | 36 s | 137 s |
-| `make mutants-ci` | 1,165 s | 2,258 s | 1,633 s |
-| total | 2,020 s (34 minutes) | 3,111 s | 2,631 s (44 minutes) |
 
 ## Layout
 
