@@ -145,22 +145,22 @@ source file, `make coverage` runs the tests first. The mutant rows run side by
 side, as many as `nproc` allows with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
-We timed each target once on an 8-core machine that other jobs shared (load
-average 15 to 60), from an empty build folder and an empty compiler cache. The
-full `.ci/run` has not been timed in one piece. The 2-core figures are estimates,
-not measurements. A target's wall time W and CPU time C (user and system, from
-`/usr/bin/time`) split it into a serial part and a part spread over 8 cores, and
-the same parts on 2 cores give W + 3(C - W)/7, or W when C is smaller.
+The last full run of `.ci/run`, in a clean clone with an empty HOME on an
+8-core machine that a layout run shared, took 822 s (14 minutes) from the first
+target to the summary, not counting the package installs before it. The 2-core figures are
+estimates from that run, not measurements. A target's wall time W and CPU time C
+(user and system, from the shell's `times`) split it into a serial part and a
+part spread over 8 cores, and the same parts on 2 cores give W + 3(C - W)/7.
 
 | target | wall time, 8 cores | CPU time | estimate, 2 cores |
 | --- | --- | --- | --- |
-| `make lint` | 93 s | 8 s | 93 s |
-| `make test` | 456 s | 790 s | 599 s |
-| `make elab` | 166 s | 18 s | 166 s |
-| `make coverage` after `make test` | 3 s | 1 s | 3 s |
-| `make formal` | 137 s | 36 s | 137 s |
-| `make mutants-ci` | 1,165 s | 2,258 s | 1,633 s |
-| total | 2,020 s (34 minutes) | 3,111 s | 2,631 s (44 minutes) |
+| `make lint` | 6 s | 6 s | 6 s |
+| `make test` | 251 s | 563 s | 385 s |
+| `make elab` | 16 s | 19 s | 17 s |
+| `make coverage` after `make test` | 1 s | 1 s | 1 s |
+| `make formal` | 47 s | 49 s | 48 s |
+| `make mutants-ci` | 501 s | 1,977 s | 1,134 s |
+| total | 822 s (14 minutes) | 2,615 s | 1,591 s (27 minutes) |
 
 ## Synthesis
 
