@@ -12,7 +12,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile 
   SYNTH_TOP=$(PNR_TOP) NUM_CORES=$(NUM_CORES) \
   VERILOG_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS))"
 
-.PHONY: pnr pnr-clean pnr-report
+.PHONY: pnr pnr-synth pnr-clean pnr-report
 # A run picks up where an earlier one in the same folder stopped, so run
 # pnr-clean first after a change of RTL, configuration or SDC.
 pnr:
@@ -20,6 +20,16 @@ pnr:
 	echo "$(PNR_TOP) $(PNR_PARAMS)" > $(PNR_WORK)/layout.txt
 	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) finish 2>&1 | tee $(PNR_WORK)/flow.log
 	$(PYTHON) syn/pnr_report.py $(PNR_WORK)
+
+# Synthesis alone, to check a module's size before its layout. A later make
+# pnr with the same arguments carries on from this netlist.
+pnr-synth:
+	mkdir -p $(PNR_WORK)
+	echo "$(PNR_TOP) $(PNR_PARAMS)" > $(PNR_WORK)/layout.txt
+	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) synth 2>&1 | tee $(PNR_WORK)/flow.log
+	$(PYTHON) -c 'import sys; sys.path.insert(0, "syn"); import pnr_report as r; \
+	  from pathlib import Path; print(r.synth_cells(Path(sys.argv[1]).read_text(), sys.argv[2]), "cells")' \
+	  $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base/synth_stat.txt $(PNR_TOP)
 
 pnr-clean:
 	rm -rf $(PNR_WORK)

@@ -28,7 +28,7 @@ def synth_cells(text, top):
         if head not in text:
             raise ReportError(f"no section for {top} in synth_stat.txt")
         section = text.split(head, 1)[1]
-    match = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", section, re.MULTILINE)
+    match = re.search(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells$", section, re.MULTILINE)
     if not match:
         raise ReportError("no cell count in synth_stat.txt")
     return int(match.group(1))
