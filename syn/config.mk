@@ -68,6 +68,12 @@ endif
 ifeq ($(SYNTH_TOP),ayb_cov)
   export CORE_UTILIZATION = 25
 endif
+# A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
+# only by zero leaves fold away. Kept as their own modules, they are mapped at
+# full size whatever NUM_DOF is.
+ifeq ($(SYNTH_TOP),ayb_cmb_lane)
+  export SYNTH_HIERARCHICAL = 0
+endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
