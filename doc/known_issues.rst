@@ -27,14 +27,6 @@ Missed or unmeasured targets
        +542 ps in the weight bank). The combiner (about 1.6 million cells) and the
        solver have not been synthesized, and the whole design (estimated at 4.5
        million cells) has not been synthesized or timed on this machine.
-   * - layout of pre-steering
-     - Not routed. Two runs of ``make pnr PNR_TOP=ayb_presteer
-       PNR_PARAMS="NUM_ELEM=1"`` (17,737 cells) were stopped by the machine's
-       out-of-memory killer in detailed routing, at 4.2 and 6.7 GB with other
-       jobs running. The best figures are those after global routing, with
-       estimated parasitics and the worst of both corners: setup +455 ps, hold
-       +1.4 ps, and 3,226 DRC violations left after the router's first pass.
-       This run predates the 25 ps hold margin of the configuration.
    * - layout of ingest
      - Not run. One element of ingest is about 46,000 cells (two calibration
        multipliers of about 14,000 and an alignment line of about 18,000), over
@@ -48,11 +40,25 @@ Missed or unmeasured targets
        ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, which leaves the
        combiner's own output registers and valid line out.
    * - layout of the weight bank
-     - Not run. The whole bank synthesizes to 62,554 cells in ``make pnr``, so
-       it is to be laid out at ``NUM_DOF=8``.
+     - Not routed. ``make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"`` (13,324
+       cells, the whole bank being 62,554) stopped in clock tree synthesis. After
+       the tree was built, 3,116 endpoints failed hold by up to 301 ps. Those
+       named in the repair log are flops loaded straight from input ports (for
+       example ``wb_bvalid_s2`` from ``ing_beat_valid_s1``, and the TTD words
+       from the solver's write data) and the removal check of ``rst_n``. The
+       ports' 20 ps minimum delay is taken from the ideal clock, while the flops
+       see the tree's insertion delay. Hold repair added 3,581 buffers, reached the flow's
+       buffer limit and left a worst hold slack of -198 ps at
+       ``g_beam[0].u_sched/wb_bvalid_s2``. There was no setup violation. One run
+       was made. A second one with the same configuration and SDC would stop in
+       the same place, so passing needs a decision on the port hold budget of a
+       unit.
    * - layout of the covariance estimator
-     - Not run. The planned reduced layout is ``NUM_MAC=1`` with all 13 RAM
-       macros, the capture and rotating snapshot registers and one MAC.
+     - Reduced further than planned. At ``NUM_MAC=1`` the estimator synthesizes
+       to 48,764 cells (32,668 of them its capture and rotating snapshot
+       registers), over the 40,000-cell limit, so only its MAC is laid out
+       (``make pnr PNR_TOP=ayb_cov_mac``, which passes). The 13 RAM macros, the
+       snapshot registers and the window control have not been laid out.
    * - layout of the solver
      - Not run. The solver has no size parameter, so its lane
        (``ayb_solver_lane``, with its register-file macros) and its control

@@ -82,17 +82,18 @@ sub-module where one copy of the unit's slice is over the limit.
 | unit | laid out | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | routed | DRC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | register file | whole | 5,340 | +37 | +58 | +484 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
-| pre-steering | `NUM_ELEM=1` | 17,737 | not routed (out of memory) | | | | no | | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
+| pre-steering | `NUM_ELEM=1` | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
 | element ingest | not run | | | | | | | | |
 | combiner | not run | | | | | | | | |
-| weight bank | not run | 62,554 whole | | | | | | | |
-| covariance estimator | not run | | | | | | | | |
+| weight bank | `NUM_DOF=8` | 13,324 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
+| covariance estimator | one MAC (`ayb_cov_mac`) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
 | weight solver | not run | | | | | | | | |
 
-Cells are those of the flow's synthesis. The register file's clock tree and
-routing ran with `NUM_CORES=4`, because the router at eight threads was stopped
-by the machine's out-of-memory killer. The best figures of the pre-steering runs
-are in the known-issues list.
+Cells are those of the flow's synthesis. The layouts ran with `NUM_CORES=4`
+(the register file from clock tree synthesis on), because the router at eight
+threads was stopped by the machine's out-of-memory killer. Pre-steering peaked at 7.0 GB in detailed routing. The covariance
+estimator at `NUM_MAC=1` is 48,764 cells, over the limit, so its MAC is laid out
+alone. The misses and the parts not yet laid out are in the known-issues list.
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
