@@ -28,10 +28,11 @@ Missed or unmeasured targets
        solver have not been synthesized, and the whole design (estimated at 4.5
        million cells) has not been synthesized or timed on this machine.
    * - layout of ingest
-     - Not run. One element of ingest is about 46,000 cells (two calibration
-       multipliers of about 14,000 and an alignment line of about 18,000), over
-       the 40,000-cell limit even at ``NUM_ELEM=1``, so it is to be laid out as
-       ``ayb_ingest_cal`` and ``ayb_ingest_align``.
+     - Partly laid out. One element of ingest is about 46,000 cells (two
+       calibration multipliers of about 14,000 and an alignment line of about
+       18,000), over the 40,000-cell limit even at ``NUM_ELEM=1``. The
+       calibration multiplier passes (``make pnr PNR_TOP=ayb_ingest_cal``). The
+       alignment line (``ayb_ingest_align``) has not been laid out.
    * - layout of the combiner
      - Not run. Each product term of a lane holds four 16x16 multipliers, as a
        calibration multiplier of about 14,000 cells does, so even four lanes at

@@ -83,7 +83,7 @@ sub-module where one copy of the unit's slice is over the limit.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | register file | whole | 5,340 | +37 | +58 | +484 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
 | pre-steering | `NUM_ELEM=1` | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
-| element ingest | not run | | | | | | | | |
+| element ingest | one calibration multiplier (`ayb_ingest_cal`) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
 | combiner | not run | | | | | | | | |
 | weight bank | `NUM_DOF=8` | 13,324 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC (`ayb_cov_mac`) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
