@@ -61,9 +61,23 @@ Missed or unmeasured targets
        (``make pnr PNR_TOP=ayb_cov_mac``, which passes). The 13 RAM macros, the
        snapshot registers and the window control have not been laid out.
    * - layout of the solver
-     - Not run. The solver has no size parameter, so its lane
-       (``ayb_solver_lane``, with its register-file macros) and its control
-       (``ayb_solver_ctrl``) are to be laid out separately.
+     - Not routed. The solver has no size parameter, so its lane and its
+       control are laid out separately.
+
+       * ``make pnr PNR_TOP=ayb_solver_ctrl`` (1,354 cells) stopped in clock
+         tree synthesis. 429 endpoints failed hold by up to 185 ps, led by
+         flops loaded straight from input ports (``ctl_run_q`` from
+         ``reg_run``, ``ctl_shared_nf`` from ``main_nf`` and
+         ``buf_shared_nf``), for the reason given for the weight bank. Hold
+         repair reached the flow's buffer limit after 397 buffers with a worst
+         hold slack of -108 ps at ``ctl_shared_nf``. There was no setup
+         violation. One run was made.
+       * The lane (``ayb_solver_lane``, with its register-file macros)
+         synthesizes to 56,183 cells, over the 40,000-cell limit, because its
+         right-hand-side store has no macro of its shape and is built from
+         flops (22,724 cells). The next reduction is its complex
+         multiply-subtract (``ayb_fp_cmsub``, about 31,000 cells from the sum
+         of its multipliers and adders), which has not been laid out.
    * - gate-level check
      - The synthesized netlist has not been run in a top-level test, and the
        check from unknown state in Icarus has not been run.

@@ -87,7 +87,7 @@ sub-module where one copy of the unit's slice is over the limit.
 | combiner | not run | | | | | | | | |
 | weight bank | `NUM_DOF=8` | 13,324 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC (`ayb_cov_mac`) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
-| weight solver | not run | | | | | | | | |
+| weight solver | control (`ayb_solver_ctrl`) | 1,354 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_solver_ctrl` |
 
 Cells are those of the flow's synthesis. The layouts ran with `NUM_CORES=4`
 (the register file from clock tree synthesis on), because the router at eight
