@@ -31,15 +31,23 @@ Missed or unmeasured targets
      - Partly laid out. One element of ingest is about 46,000 cells (two
        calibration multipliers of about 14,000 and an alignment line of about
        18,000), over the 40,000-cell limit even at ``NUM_ELEM=1``. The
-       calibration multiplier passes (``make pnr PNR_TOP=ayb_ingest_cal``). The
-       alignment line (``ayb_ingest_align``) has not been laid out.
+       calibration multiplier passes (``make pnr PNR_TOP=ayb_ingest_cal``).
+       ``make pnr PNR_TOP=ayb_ingest_align`` (18,172 cells) stopped in clock
+       tree synthesis. 3,558 endpoints failed hold by up to 217 ps, the worst
+       at the removal check of ``rst_n`` on the line's flops, and hold repair
+       reached the flow's buffer limit after 4,113 buffers with a worst hold
+       slack of +1.5 ps, short of the 25 ps margin. There was no setup
+       violation. One run was made.
    * - layout of the combiner
-     - Not run. Each product term of a lane holds four 16x16 multipliers, as a
-       calibration multiplier of about 14,000 cells does, so even four lanes at
-       ``NUM_DOF=1`` are expected past the limit (not measured). The planned
-       reduced layout is one lane,
-       ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, which leaves the
-       combiner's own output registers and valid line out.
+     - Reduced to one lane with one weight. Each product term of a lane holds
+       four 16x16 multipliers, so even four lanes at ``NUM_DOF=1`` are expected
+       past the limit (not measured). One lane,
+       ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, passes. It is
+       flattened in synthesis, and because every tree level then adds a zero
+       leaf, the layout holds the tree's pipeline registers but not its adders
+       (15,367 cells, against 79,114 with the levels kept as modules). The
+       tree's adders and the combiner's own output registers and valid line
+       have not been laid out.
    * - layout of the weight bank
      - Not routed. ``make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"`` (13,324
        cells, the whole bank being 62,554) stopped in clock tree synthesis. After

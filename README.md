@@ -84,16 +84,21 @@ sub-module where one copy of the unit's slice is over the limit.
 | register file | whole | 5,340 | +37 | +58 | +484 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
 | pre-steering | `NUM_ELEM=1` | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
 | element ingest | one calibration multiplier (`ayb_ingest_cal`) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
-| combiner | not run | | | | | | | | |
+| element ingest | alignment line (`ayb_ingest_align`) | 18,172 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_ingest_align` |
+| combiner | one lane (`ayb_cmb_lane`), `NUM_DOF=1` | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
 | weight bank | `NUM_DOF=8` | 13,324 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC (`ayb_cov_mac`) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
 | weight solver | control (`ayb_solver_ctrl`) | 1,354 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_solver_ctrl` |
 
 Cells are those of the flow's synthesis. The layouts ran with `NUM_CORES=4`
 (the register file from clock tree synthesis on), because the router at eight
-threads was stopped by the machine's out-of-memory killer. Pre-steering peaked at 7.0 GB in detailed routing. The covariance
-estimator at `NUM_MAC=1` is 48,764 cells, over the limit, so its MAC is laid out
-alone. The misses and the parts not yet laid out are in the known-issues list.
+threads was stopped by the machine's out-of-memory killer. Pre-steering peaked at
+7.0 GB in detailed routing. The covariance estimator at `NUM_MAC=1` is 48,764
+cells, over the limit, so its MAC is laid out alone. The combiner lane is
+flattened in synthesis and its hold is repaired to a 15 ps margin instead of 25,
+both set in `syn/config.mk`. Three parts stop in clock tree synthesis, where the
+hold repair of flops loaded straight from input ports reaches the flow's buffer
+limit.
 
 Open items and misses are listed in `doc/known_issues.rst`.
 
