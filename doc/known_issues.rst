@@ -31,36 +31,65 @@ Missed or unmeasured targets
        reaches an output port without a register. This stays open until the
        layout confirms the figures, because they carry no wires, no clock tree and
        no reset tree.
-   * - layout of pre-steering
-     - Not routed. Two runs of ``make pnr PNR_TOP=ayb_presteer
-       PNR_PARAMS="NUM_ELEM=1"`` (17,737 cells) were stopped by the machine's
-       out-of-memory killer in detailed routing, at 4.2 and 6.7 GB with other
-       jobs running. The best figures are those after global routing, with
-       estimated parasitics and the worst of both corners: setup +455 ps, hold
-       +1.4 ps, and 3,226 DRC violations left after the router's first pass.
-       This run predates the 25 ps hold margin of the configuration.
    * - layout of ingest
-     - Not run. One element of ingest is about 46,000 cells (two calibration
-       multipliers of about 14,000 and an alignment line of about 18,000), over
-       the 40,000-cell limit even at ``NUM_ELEM=1``, so it is to be laid out as
-       ``ayb_ingest_cal`` and ``ayb_ingest_align``.
+     - Partly laid out. One element of ingest is about 46,000 cells (two
+       calibration multipliers of about 14,000 and an alignment line of about
+       18,000), over the 40,000-cell limit even at ``NUM_ELEM=1``. The
+       calibration multiplier passes (``make pnr PNR_TOP=ayb_ingest_cal``).
+       ``make pnr PNR_TOP=ayb_ingest_align`` (18,172 cells) stopped in clock
+       tree synthesis. 3,558 endpoints failed hold by up to 217 ps, the worst
+       at the removal check of ``rst_n`` on the line's flops, and hold repair
+       reached the flow's buffer limit after 4,113 buffers with a worst hold
+       slack of +1.5 ps, short of the 25 ps margin. There was no setup
+       violation. One run was made.
    * - layout of the combiner
-     - Not run. Each product term of a lane holds four 16x16 multipliers, as a
-       calibration multiplier of about 14,000 cells does, so even four lanes at
-       ``NUM_DOF=1`` are expected past the limit (not measured). The planned
-       reduced layout is one lane,
-       ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, which leaves the
-       combiner's own output registers and valid line out.
+     - Reduced to one lane with one weight. Each product term of a lane holds
+       four 16x16 multipliers, so even four lanes at ``NUM_DOF=1`` are expected
+       past the limit (not measured). One lane,
+       ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, passes. It is
+       flattened in synthesis, and because every tree level then adds a zero
+       leaf, the layout holds the tree's pipeline registers but not its adders
+       (15,367 cells, against 79,114 with the levels kept as modules). The
+       tree's adders and the combiner's own output registers and valid line
+       have not been laid out.
    * - layout of the weight bank
-     - Not run. The whole bank synthesizes to 62,554 cells in ``make pnr``, so
-       it is to be laid out at ``NUM_DOF=8``.
+     - Not routed. ``make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"`` (13,324
+       cells, the whole bank being 62,554) stopped in clock tree synthesis. After
+       the tree was built, 3,116 endpoints failed hold by up to 301 ps. Those
+       named in the repair log are flops loaded straight from input ports (for
+       example ``wb_bvalid_s2`` from ``ing_beat_valid_s1``, and the TTD words
+       from the solver's write data) and the removal check of ``rst_n``. The
+       ports' 20 ps minimum delay is taken from the ideal clock, while the flops
+       see the tree's insertion delay. Hold repair added 3,581 buffers, reached the flow's
+       buffer limit and left a worst hold slack of -198 ps at
+       ``g_beam[0].u_sched/wb_bvalid_s2``. There was no setup violation. One run
+       was made. A second one with the same configuration and SDC would stop in
+       the same place, so passing needs a decision on the port hold budget of a
+       unit.
    * - layout of the covariance estimator
-     - Not run. The planned reduced layout is ``NUM_MAC=1`` with all 13 RAM
-       macros, the capture and rotating snapshot registers and one MAC.
+     - Reduced further than planned. At ``NUM_MAC=1`` the estimator synthesizes
+       to 48,764 cells (32,668 of them its capture and rotating snapshot
+       registers), over the 40,000-cell limit, so only its MAC is laid out
+       (``make pnr PNR_TOP=ayb_cov_mac``, which passes). The 13 RAM macros, the
+       snapshot registers and the window control have not been laid out.
    * - layout of the solver
-     - Not run. The solver has no size parameter, so its lane
-       (``ayb_solver_lane``, with its register-file macros) and its control
-       (``ayb_solver_ctrl``) are to be laid out separately.
+     - Not routed. The solver has no size parameter, so its lane and its
+       control are laid out separately.
+
+       * ``make pnr PNR_TOP=ayb_solver_ctrl`` (1,354 cells) stopped in clock
+         tree synthesis. 429 endpoints failed hold by up to 185 ps, led by
+         flops loaded straight from input ports (``ctl_run_q`` from
+         ``reg_run``, ``ctl_shared_nf`` from ``main_nf`` and
+         ``buf_shared_nf``), for the reason given for the weight bank. Hold
+         repair reached the flow's buffer limit after 397 buffers with a worst
+         hold slack of -108 ps at ``ctl_shared_nf``. There was no setup
+         violation. One run was made.
+       * The lane (``ayb_solver_lane``, with its register-file macros)
+         synthesizes to 56,183 cells, over the 40,000-cell limit, because its
+         right-hand-side store has no macro of its shape and is built from
+         flops (22,724 cells). The next reduction is its complex
+         multiply-subtract (``ayb_fp_cmsub``, about 31,000 cells from the sum
+         of its multipliers and adders), which has not been laid out.
    * - gate-level streaming test
      - No unit's netlist has run inside the top-level testbench. That testbench
        runs in Verilator, which does not take the user-defined primitives of the
@@ -76,6 +105,13 @@ Weaknesses
 * The solver's column buffers are one module of about 755,000 cells, whose muxes
   took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
   script.
+* The register file gates its APB access with the synchronized reset, so the
+  reset net is also a data input there. Paths from the reset synchronizer are not
+  timed before placement, and no layout of the whole register path with its
+  reset tree has been timed yet.
+* The passing layout of the reduced combiner lane resumed at clock tree synthesis
+  from the placement of its first attempt, after the hold repair margin was
+  changed. A clean rerun from synthesis has not been done.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
