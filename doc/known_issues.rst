@@ -9,7 +9,35 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-No failing check is listed at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - issue
+     - reason
+   * - swap-after-last-write
+     - A late automatic swap takes effect at the beat one cycle after the cycle
+       that SOLVE_CYCLES counts to, where the specification places it at the
+       beat in the cycle of the last shadow write. With beam 0 solving alone and
+       a swap offset of 0, SOLVE_CYCLES reads 13,165 and the swap is seen at the
+       beat of the window end + 13,166 (``adapt_meet_commit``, seed 1). The same
+       lag shows at every request that meets the last write. A swap sample whose
+       beat is in the cycle of the last write swaps one beat late, with LATE set
+       (``adapt_meet_end``). A clear of ADAPTIVE or an abort taken one cycle
+       after the last write still discards the swap, and the abort also leaves
+       SOLVE_DONE clear and SOLVE_CYCLES unchanged (``adapt_meet_last``). A clear
+       of ADAPTIVE taken in the cycle of the last write does not stop that write,
+       because SOLVE_CYCLES still reads 13,165. The adaptive checker follows the
+       design one beat late and prints each case as KNOWN.
+   * - commit-after-start
+     - A commit taken 3 cycles after the start beat of a SINGLE window, with the
+       engine idle before the window, is used by that window's solve. The
+       specification puts the configuration point at the window start, so the
+       commit should wait until the engine is idle after the solve
+       (``adapt_meet_commit``, seed 1). A commit 2,000 cycles after a start waits
+       as specified (``adapt_commit_rules``). The adaptive checker takes a commit
+       up to 8 cycles after a window start into that window's solve and prints
+       it as KNOWN.
 
 Missed or unmeasured targets
 ----------------------------
@@ -127,3 +155,12 @@ Weaknesses
   coverage.
 * The formal proofs of the weight bank, the configuration store and the
   covariance hand-over prove control properties, not data contents.
+* The interface specification leaves some meeting points open, and no test
+  drives them. A write of ADAPTIVE or SWAP_OFFSET taken exactly two cycles after
+  the window-end beat may or may not count for that window (the adaptive checker
+  counts it). The read-out start, at which a solve takes LOADING, has no earliest
+  cycle, so a LOADING write in the 145 cycles after the window-end beat has no
+  defined outcome (the adaptive checker takes LOADING as it stood at the end
+  beat). The outcome is not stated for ADAPTIVE set in the cycle of an armed
+  swap beat, for an abort taken in the cycle of the last shadow write, or for
+  SINGLE written in the cycles in which a solve ends.

@@ -19,7 +19,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
 from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamModel,  # noqa: E402
-                              decode, is_ram, is_shadow, parse_log, s16)
+                              decode, first_after_reset, is_ram, is_shadow, parse_log, s16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -35,9 +35,11 @@ COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
 LATE_SPREAD = 300  # clocks by which one beam's result may precede the last write
 SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
+EVENT_DELAY = 24  # clocks from a port event to its status bit
+COMMIT_START_SLACK = 8  # clocks after a window start in which a late-taken commit is KNOWN
 
 # Checks that fail on a listed known issue: reported, not counted as failures
-KNOWN_ISSUES = set()
+KNOWN_ISSUES = {"swap-after-last-write", "commit-after-start"}
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -59,6 +61,10 @@ TEST_CASES = {
     "adapt_reset": "adapt_i1",
     "adapt_abort": "adapt_i1",
     "adapt_ttd_refuse": "adapt_i1",
+    "adapt_meet_end": "adapt_i3",
+    "adapt_meet_last": "adapt_i1",
+    "adapt_meet_write": "adapt_i1",
+    "adapt_meet_commit": "adapt_i3",
 }
 
 REG = scenario.regmap()
@@ -183,6 +189,7 @@ class Solve:
         self.loading = 0
         self.swap_offset = 0
         self.aborted = False
+        self.leave_cycle = None  # last clear of ADAPTIVE of a taking-part beam
         self.done_cycle = None
         self.result = None
 
@@ -357,8 +364,31 @@ class Checker:
             else:
                 self.cal[element] = data
 
+    def overdue_discard(self, b, cycle, what):
+        """A request taken one cycle after a swap was due finds it still pending."""
+        auto = self.beams[b].auto
+        if auto is None or auto.get("overdue") is None:
+            return False
+        self.check_known("swap-after-last-write", False,
+                         f"beam {b} solve {auto['solve'].number}: {what} taken in cycle {cycle} "
+                         f"discards the automatic swap due at the beat in cycle "
+                         f"{auto['overdue'][0]}")
+        return True
+
     def abort(self, cycle):
         self.event(REG["AYB_INT_ABORT_DONE"], cycle, ABORT_WINDOW)
+        for solve in self.solves:
+            overdue = [b for b in solve.participants or [] if self.beams[b].auto is not None
+                       and self.beams[b].auto["solve"] is solve
+                       and self.overdue_discard(b, cycle, "an abort")]
+            if overdue and solve.done_cycle is not None and solve.done_cycle < cycle:
+                # the listed issue: the solve still counts as running, no status update
+                solve.aborted = True
+                self.int_events[:] = [e for e in self.int_events
+                                      if not (e[0] == REG["AYB_INT_SOLVE_DONE"]
+                                              and e[1] == solve.done_cycle)]
+                self.status_expect[:] = [e for e in self.status_expect
+                                         if e[0] != solve.done_cycle]
         self.window = None
         self.next_start = None
         self.start_request = False
@@ -413,11 +443,14 @@ class Checker:
                 beam.armed = None
             if not adaptive and beam.adaptive:
                 discard = beam.auto is not None
+                self.overdue_discard(b, cycle, "a clear of ADAPTIVE")
                 beam.auto = None
                 for solve in self.solves:
+                    # writes stop from the cycle of the clear, so a write due in it is lost
                     if solve.participants and b in solve.participants and \
-                            (solve.done_cycle is None or cycle < solve.done_cycle):
+                            (solve.done_cycle is None or cycle <= solve.done_cycle):
                         solve.participants = [p for p in solve.participants if p != b]
+                        solve.leave_cycle = cycle
                         beam.banks[1 - beam.live].forget()
                         discard = True
                         self.shorten_solve(solve, cycle)
@@ -475,7 +508,7 @@ class Checker:
                 return
             if self.engine_idle(cycle):
                 self.take_commit(b, cycle)
-            else:
+            elif not self.commit_after_start(b, cycle):
                 beam.commit_wait = cycle
             return
         if not is_cfg:
@@ -541,7 +574,9 @@ class Checker:
 
         A beam's result may be complete before the last write of the solve, which
         SOLVE_CYCLES marks, so a late swap is accepted at lane 0 of any beat from
-        LATE_SPREAD clocks before that write to one clock after it.
+        LATE_SPREAD clocks before that write up to it. A swap due by the beat in
+        the cycle of the last write and seen at the next beat is the listed issue
+        swap-after-last-write.
         """
         beam = self.beams[b]
         auto = beam.auto
@@ -554,19 +589,36 @@ class Checker:
                 if (out[1] >> (2 * lane + 1) & 1) != beam.live:
                     seen = position + lane
                     break
+        if auto.get("overdue") is not None:
+            due_cycle, due_position = auto["overdue"]
+            case = (f"beam {b} solve {auto['solve'].number}: automatic swap due at position "
+                    f"{due_position} (beat in cycle {due_cycle}, last shadow write in cycle "
+                    f"{ready}) seen at position {seen} in cycle {cycle}")
+            beam.auto = None
+            if seen == position:
+                self.check_known("swap-after-last-write", False, case)
+                self.flip(b, cycle, seen, "auto", solve=auto["solve"], late=True)
+                return
+            self.check(False, case)
+            self.flip(b, cycle, due_position, "auto", solve=auto["solve"],
+                      late=due_position != target)
+            return
         in_reach = cycle >= ready - LATE_SPREAD
         on_time = seen == target and in_reach
-        late = seen == position and position > target and in_reach and cycle <= ready + 1
+        late = seen == position and position > target and in_reach and cycle <= ready
         if on_time or late:
             self.flip(b, cycle, seen, "auto", solve=auto["solve"], late=late)
             beam.auto = None
             return
-        must = (position <= target <= position + 1 and cycle >= ready + 1) or \
-            (position > target and cycle > ready + 1)
+        must = (position <= target <= position + 1 and cycle >= ready) or \
+            (position > target and cycle >= ready)
         if must:
-            self.check(False, f"beam {b} solve {auto['solve'].number}: no automatic swap seen "
-                       f"at position {target} or late up to cycle {ready + 1}")
             point = target if position <= target else position
+            if "swap-after-last-write" in KNOWN_ISSUES:
+                auto["overdue"] = (cycle, point)
+                return
+            self.check(False, f"beam {b} solve {auto['solve'].number}: no automatic swap seen "
+                       f"at position {target} or late up to cycle {ready}")
             self.flip(b, cycle, point, "auto", solve=auto["solve"], late=point != target)
             beam.auto = None
 
@@ -576,6 +628,9 @@ class Checker:
         beam.flips.append({"cycle": cycle, "position": position, "kind": kind, "solve": solve,
                            "late": late, "bank": beam.live,
                            "content": copy.deepcopy(beam.banks[beam.live])})
+        self.event(REG["AYB_INT_BEAM0_SWAP"] + b, cycle, EVENT_DELAY)
+        if late:
+            self.event(REG["AYB_INT_BEAM0_LATE"] + b, cycle, EVENT_DELAY)
         if solve is not None:
             self.figure(f"beam {b} swap of solve {solve.number} at position {position}, "
                         f"{cycle - solve.end_cycle} clocks after the window end"
@@ -603,7 +658,6 @@ class Checker:
             window.end_position = position
             window.end_index = index
             window.loading = self.loading
-            window.swap_offset = self.swap_offset
             window.participants = None
             self.event(REG["AYB_INT_WINDOW_END"], cycle + 2)
             self.window = None
@@ -617,6 +671,10 @@ class Checker:
         self.solves_all.append(solve)
         self.window = solve
         self.start_request = False
+        # the configuration point of a window start is its start beat
+        if all(s.aborted or s.done_cycle is not None and s.done_cycle <= cycle
+               for s in self.solves if s is not solve):
+            self.config_point(solve, cycle)
         if self.run and not self.single:
             self.next_start = self.win_interval * SNAP_PERIOD
         else:
@@ -641,11 +699,31 @@ class Checker:
                     cycle == solve.end_cycle + 2:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
                 solve.end_participants = tuple(solve.participants)
+                solve.swap_offset = self.swap_offset
                 solve.done_cycle = solve.end_cycle + SOLVE_CYCLES[solve.end_participants]
                 self.compute_solve(solve)
             # last result written
             if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
                 self.finish_solve(solve, cycle)
+
+    def commit_after_start(self, b, cycle):
+        """The listed issue commit-after-start: a commit accepted within a few cycles
+        after the configuration point of a window start is taken by that point."""
+        if "commit-after-start" not in KNOWN_ISSUES:
+            return False
+        for solve in self.solves:
+            if solve.config_cycle == solve.start_cycle and solve.end_cycle is None \
+                    and not solve.aborted \
+                    and 0 < cycle - solve.start_cycle <= COMMIT_START_SLACK:
+                self.check_known("commit-after-start", False,
+                                 f"cycle {cycle}: commit of beam {b} accepted "
+                                 f"{cycle - solve.start_cycle} cycles after the start beat of "
+                                 f"the window (cycle {solve.start_cycle}) is expected to wait, "
+                                 f"and is taken by that window's solve")
+                self.take_commit(b, cycle)
+                solve.configs[b] = self.beams[b].committed.copy()
+                return True
+        return False
 
     def config_point(self, solve, cycle):
         for b, beam in enumerate(self.beams):
@@ -698,6 +776,7 @@ class Checker:
         if log.end is None:
             return
         in_reset = StreamModel(log).reset_cycles()
+        first_after_reset(log, in_reset)
         self.reset_state()
         was_reset = True
         release = 0
@@ -931,7 +1010,15 @@ class Checker:
                     self.cycles_by_set[start].add(seen)
             else:
                 low = SOLVE_CYCLES[now] if now else 0
-                ranges.append((low, SOLVE_CYCLES[start], f"for beams {list(start)} of which "
+                high = SOLVE_CYCLES[start]
+                if not now:
+                    high = min(high, solve.leave_cycle - 1 - solve.end_cycle)
+                    if seen == high + 1 and len(allowed) == 1:
+                        self.check_known("swap-after-last-write", False,
+                                         f"SOLVE_CYCLES read in cycle {cycle}: {seen}, although "
+                                         f"the last beam left in the cycle that it counts to")
+                        high += 1
+                ranges.append((low, high, f"for beams {list(start)} of which "
                                f"{list(now)} stayed"))
         expected = " or ".join(f"{low}" if low == high else f"{low} to {high}"
                                for low, high, _ in ranges)

@@ -368,6 +368,19 @@ def parse_log(path):
     return log
 
 
+def first_after_reset(log, in_reset):
+    """Move the first access cycle of an access held through a reset to the release.
+
+    A host that keeps PSEL and PENABLE high through a reset starts its access
+    again in the first cycle out of reset.
+    """
+    for access in log.apb.values():
+        for cycle in range(access["done"] - 1, access["first"] - 1, -1):
+            if in_reset.get(cycle):
+                access["first"] = cycle + 1
+                break
+
+
 # STICKY STATUS
 class Sticky:
     """One sticky status bit whose set time is known to within EVENT_WINDOW."""
@@ -1082,6 +1095,7 @@ class StreamModel:
         if log.end is None:
             return
         in_reset = self.reset_cycles()
+        first_after_reset(log, in_reset)
         expected = ([], [])
         pending = []
         was_reset = True
