@@ -690,6 +690,122 @@ tests above and the strobe, reset and hold tests added to the list.
    * - cover points
      - 32 of 32 over the streaming and register runs
 
+Requests that meet
+------------------
+
+These tests place two requests on one address or resource in the same cycle, or
+one cycle apart, at the points that the table "Requests that meet" and the
+sections it refers to in the *Ayacucho-ABF interface specification* fix. The
+tasks are in ``dv/tb/ayb_tb_meet.svh``. Each access is set up in the cycle before
+the one in which the block must take it, and the testbench computes that cycle
+from the start beat of the window and the specified SOLVE_CYCLES, because the
+streams of these tests have no gaps unless a test makes one. The tests drive
+stimulus only. The streaming tests are checked by the streaming model and the
+``adapt_*`` tests by the adaptive checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``meet_arm``
+     - 1, 2
+     - arms taken in cycle t with the index of lane 0 or lane 1 of the beats in
+       t - 1, t and t + 1, on a random beam; again with no beat in cycle t, so
+       that the next beat is the first one the arm sees
+   * - ``meet_preset``
+     - 1, 2
+     - counter presets taken in the cycle whose beat carries, or would carry, an
+       armed index: onto the index at lane 0 and at lane 1, past it, back from
+       it, in a cycle without a beat, and one cycle after the beat that carried it
+   * - ``meet_reset_hold``
+     - 1
+     - five accesses whose PSEL and PENABLE stay high while reset is asserted and
+       released (a BEAM_CTRL write, an arm, a COUNTER_LO read, a shadow write with
+       reset asserted in the setup phase, a CFG_C read held by the clear), with
+       beats on the lanes throughout
+   * - ``adapt_meet_end``
+     - 1
+     - RUN at interval 270 with beam 0 adaptive. SWAP_OFFSET written one cycle
+       after the window-end beat, with the value that puts the swap sample's beat
+       in the cycle of the last shadow write. Beam 1 made adaptive five cycles
+       after the end beat, LOADING written 150 cycles after it. SWAP_OFFSET
+       written five cycles after the next end beat, beam 1 made manual one cycle
+       after the third
+   * - ``adapt_meet_last``
+     - 1
+     - beam 0 solving alone with a swap offset of 0. ADAPTIVE cleared in the
+       cycle of the last shadow write and one cycle after it, ABORT one cycle
+       after it and nine cycles before it, one SINGLE window each
+   * - ``adapt_meet_write``
+     - 1
+     - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
+       write of the solve. The host rewrites beam 1's whole shadow at once, scale
+       and TTD first and the weights from the last one down, while the engine
+       would still be writing it, and swaps it by hand
+   * - ``adapt_meet_commit``
+     - 1
+     - a commit taken with the engine idle, three cycles before a SINGLE window
+       start, then a commit taken three cycles after the next start, and a third
+       window that uses the second commit
+
+Model additions
+~~~~~~~~~~~~~~~
+
+The models follow these rules of the specification, which no test had reached
+before:
+
+* An access held through a reset has its first access cycle in the first cycle
+  out of reset (both models).
+* SWAP_OFFSET is taken two cycles after the window-end beat, together with the
+  participation of the beams. The adaptive checker took it in the cycle of the
+  end beat, which ``adapt_meet_end`` showed to be wrong.
+* A late automatic swap is due at the beat in the cycle of the last shadow write,
+  and a swap sample whose beat is in that cycle is on time. The adaptive checker
+  accepted both one beat later.
+* The adaptive checker now also expects the SWAP and LATE interrupts of every swap
+  that it places, manual or automatic.
+* A clear of ADAPTIVE taken in the cycle of the beam's last shadow write stops
+  that write. If no beam stays, SOLVE_CYCLES then counts to an earlier cycle.
+* The configuration point of a window start is the cycle of its start beat. The
+  adaptive checker placed it one cycle later.
+
+The two failing checks found here are listed in *Known issues*
+(``swap-after-last-write`` and ``commit-after-start``). Under each, the adaptive
+checker follows the design and prints the case as KNOWN.
+
+Results
+~~~~~~~
+
+We ran ``make tb-build`` and ``dv/tb/run_tests.py`` on the new entries, on every
+other streaming and register entry of ``TB_TESTS`` and on every adaptive entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - streaming and reset tests
+     - ``meet_arm``, ``meet_preset`` and ``meet_reset_hold`` pass. Every arm
+       and preset swapped at the lane and beat that the model predicted, on time
+       or late. A write held through reset completes one cycle after the first
+       cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
+       258 cycles after it
+   * - adaptive tests
+     - the four ``adapt_meet_*`` tests pass with KNOWN checks. A SWAP_OFFSET
+       written one cycle after the end beat applies to that window. Beam 1 made
+       adaptive five cycles after the end beat takes no part, and made manual one
+       cycle after it takes no part. The engine writes no word of a shadow that
+       the host took back 16 cycles before the last write
+   * - KNOWN checks
+     - every late automatic swap of the adaptive tests comes one beat after the
+       specified one (``swap-after-last-write``), also in 12 of the 20 adaptive
+       entries that passed before; the commit three cycles after a window start is
+       used by that window's solve (``commit-after-start``)
+
 Covariance estimator unit test
 ------------------------------
 

@@ -461,6 +461,7 @@ module ayb_tb;
     `include "ayb_tb_adaptive.svh"
     `include "ayb_tb_regs.svh"
     `include "ayb_tb_directed.svh"
+    `include "ayb_tb_meet.svh"
   endclass
 
   // MAIN

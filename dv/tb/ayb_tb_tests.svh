@@ -596,6 +596,13 @@ task automatic run_test(string name);
     "reset_solve_both": test_reset_solve_both();
     "reset_solve_beam1": test_reset_solve_beam1();
     "shadow_hold_two": test_shadow_hold_two();
+    "meet_arm": test_meet_arm();
+    "meet_preset": test_meet_preset();
+    "meet_reset_hold": test_meet_reset_hold();
+    "adapt_meet_end": test_adapt_meet_end();
+    "adapt_meet_last": test_adapt_meet_last();
+    "adapt_meet_write": test_adapt_meet_write();
+    "adapt_meet_commit": test_adapt_meet_commit();
     default: begin
       bit known;
       run_adaptive_test(name, known);
