@@ -750,6 +750,10 @@ stimulus only. The streaming tests are checked by the streaming model and the
      - a commit taken with the engine idle, three cycles before a SINGLE window
        start, then a commit taken three cycles after the next start, and a third
        window that uses the second commit
+   * - ``adapt_meet_engine``
+     - 1
+     - SINGLE in the same write as ABORT with the engine idle, SINGLE one access
+       later, and SINGLE written again during that window and during its solve
 
 Model additions
 ~~~~~~~~~~~~~~~
@@ -795,11 +799,13 @@ other streaming and register entry of ``TB_TESTS`` and on every adaptive entry.
        cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
        258 cycles after it
    * - adaptive tests
-     - the four ``adapt_meet_*`` tests pass with KNOWN checks. A SWAP_OFFSET
+     - the five ``adapt_meet_*`` tests pass with KNOWN checks. A SWAP_OFFSET
        written one cycle after the end beat applies to that window. Beam 1 made
        adaptive five cycles after the end beat takes no part, and made manual one
        cycle after it takes no part. The engine writes no word of a shadow that
-       the host took back 16 cycles before the last write
+       the host took back 16 cycles before the last write. SINGLE with ABORT
+       starts no window, and a SINGLE during a window or its solve changes
+       nothing
    * - KNOWN checks
      - every late automatic swap of the adaptive tests comes one beat after the
        specified one (``swap-after-last-write``), also in 12 of the 20 adaptive

@@ -65,6 +65,7 @@ TEST_CASES = {
     "adapt_meet_last": "adapt_i1",
     "adapt_meet_write": "adapt_i1",
     "adapt_meet_commit": "adapt_i3",
+    "adapt_meet_engine": "adapt_i1",
 }
 
 REG = scenario.regmap()

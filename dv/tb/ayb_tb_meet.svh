@@ -409,3 +409,23 @@ task automatic test_adapt_meet_commit();
   adapt_collect(2'b01);
   tick(100);
 endtask
+
+// ENGINE COMMANDS THAT MEET
+// SINGLE in the same write as ABORT starts nothing, and SINGLE one access after
+// it starts a window. SINGLE written again during that window and during its
+// solve is ignored.
+task automatic test_adapt_meet_engine();
+  max_cycles = 60000;
+  adapt_setup("adapt_i1", "main", 2'b01, 0);
+  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT | 32'h1 << AYB_ENG_ABORT_BIT);
+  meet_engine_start(1'b0);
+  tick(5000);
+  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  adapt_wait_window_end();
+  tick(200);
+  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  rd_only(AYB_REG_WIN_END_LO);
+  tick(100);
+endtask

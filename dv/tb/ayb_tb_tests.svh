@@ -603,6 +603,7 @@ task automatic run_test(string name);
     "adapt_meet_last": test_adapt_meet_last();
     "adapt_meet_write": test_adapt_meet_write();
     "adapt_meet_commit": test_adapt_meet_commit();
+    "adapt_meet_engine": test_adapt_meet_engine();
     default: begin
       bit known;
       run_adaptive_test(name, known);

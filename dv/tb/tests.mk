@@ -79,4 +79,5 @@ test-model-adaptive:
 
 TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam1:1 shadow_hold_two:1
 TB_TESTS += meet_arm:1 meet_arm:2 meet_preset:1 meet_preset:2 meet_reset_hold:1
-TB_TESTS += adapt_meet_end:1 adapt_meet_last:1 adapt_meet_write:1 adapt_meet_commit:1
+TB_TESTS += adapt_meet_end:1 adapt_meet_last:1 adapt_meet_write:1 adapt_meet_commit:1 \
+	adapt_meet_engine:1
