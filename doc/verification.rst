@@ -744,7 +744,8 @@ stimulus only. The streaming tests are checked by the streaming model and the
      - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
        write of the solve. The host rewrites beam 1's whole shadow at once, scale
        and TTD first and the weights from the last one down, while the engine
-       would still be writing it, and swaps it by hand
+       would still be writing it, and swaps it by hand. A counter preset is
+       then taken in the cycle of the beat that carries beam 0's automatic swap
    * - ``adapt_meet_commit``
      - 1
      - a commit taken with the engine idle, three cycles before a SINGLE window
@@ -783,8 +784,9 @@ checker follows the design and prints the case as KNOWN.
 Results
 ~~~~~~~
 
-We ran ``make tb-build`` and ``dv/tb/run_tests.py`` on the new entries, on every
-other streaming and register entry of ``TB_TESTS`` and on every adaptive entry.
+We ran ``make test-top TB_PAR=4 TB_JOBS=4`` with the new entries, 63 runs. The
+ten new runs take about 31 s of simulation and 24 s of model checks in CPU time
+on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
 
 .. list-table::
    :header-rows: 1
@@ -792,6 +794,8 @@ other streaming and register entry of ``TB_TESTS`` and on every adaptive entry.
 
    * - item
      - result
+   * - runs
+     - 63 of 63 pass, 32 of 32 cover points hit
    * - streaming and reset tests
      - ``meet_arm``, ``meet_preset`` and ``meet_reset_hold`` pass. Every arm
        and preset swapped at the lane and beat that the model predicted, on time
@@ -799,11 +803,12 @@ other streaming and register entry of ``TB_TESTS`` and on every adaptive entry.
        cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
        258 cycles after it
    * - adaptive tests
-     - the five ``adapt_meet_*`` tests pass with KNOWN checks. A SWAP_OFFSET
+     - the five ``adapt_meet_*`` tests pass, four of them with KNOWN checks. A SWAP_OFFSET
        written one cycle after the end beat applies to that window. Beam 1 made
        adaptive five cycles after the end beat takes no part, and made manual one
        cycle after it takes no part. The engine writes no word of a shadow that
-       the host took back 16 cycles before the last write. SINGLE with ABORT
+       the host took back 16 cycles before the last write, and a counter preset
+       at the beat of an automatic swap leaves the swap in place. SINGLE with ABORT
        starts no window, and a SINGLE during a window or its solve changes
        nothing
    * - KNOWN checks

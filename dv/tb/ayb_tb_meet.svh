@@ -352,6 +352,8 @@ endtask
 // HOST WRITES TO A SHADOW THAT THE ENGINE WAS STILL WRITING
 // Beam 1 leaves 16 cycles before the last write of a solve of both beams. The
 // host rewrites its shadow at once, last words first, and swaps it by hand.
+// A counter preset is then taken in the cycle of the beat that carries the
+// automatic swap of beam 0.
 task automatic test_adapt_meet_write();
   longint last;
   logic [31:0] ttd[2];
@@ -375,7 +377,11 @@ task automatic test_adapt_meet_write();
   adapt_read_bank(1, 1'b0);
   swap_soon(1, 8);
   adapt_wait_solve();
+  wr(AYB_REG_COUNTER_HI, 32'h0000_8000);
+  meet_write(meet_end_cycle(0, 0) + AYB_SWAP_OFFSET_MAX / 2, AYB_REG_COUNTER_LO, 32'h0000_0100);
   adapt_collect(2'b01);
+  rd_only(AYB_REG_COUNTER_LO);
+  rd_only(AYB_REG_COUNTER_HI);
   adapt_read_bank(1, 1'b1);
   tick(100);
 endtask
