@@ -122,7 +122,8 @@ Timing of the internal signals:
 * ``sol_wb_we`` writes weight ``sol_wb_addr`` of beam ``sol_wb_beam``'s shadow, or
   with ``sol_wb_meta`` the scale ({SH, E} in ``sol_wb_wdata[11:0]``) and the TTD
   (``sol_wb_ttd``). The solver never writes while ``wb_sol_hold`` of that beam is
-  high. ``sol_wb_done[b]`` pulses once the result of beam b is complete. The weight
+  high. ``sol_wb_done[b]`` pulses in the cycle after the last write of beam b's
+  result, and a beat in s1 in that cycle can already swap to it. The weight
   bank takes writes and done pulses for a beam only while it is adaptive and has an
   automatic swap pending from the last window end.
 * ``wb_swap_evt`` and ``wb_late_evt`` pulse in cycle c + 2 for a swap beat on the
@@ -197,7 +198,7 @@ specification's 144 clocks in its own unit testbench (``test-cov``).
      - 270
      - 300
    * - window end to weights live, both beams (``test-top``)
-     - 13,232
+     - 13,231
      - 14,400 (target)
 
 The factorization runs L D L^H without square roots, which needs one reciprocal

@@ -63,9 +63,10 @@ with their group and are proved like the others.
        index is at or past the armed index (lane 1 when that is the index
        itself), once per arm, with LATE when the index was not hit. An adaptive
        beam swaps once per window end, at SWAP_OFFSET samples after the window's
-       last snapshot, or at lane 0 of the first valid beat after the result is
-       complete if that sample has passed (late). The live bit flips only with
-       a swap, and both tags follow it. The sample counter stays even.
+       last snapshot, or at lane 0 of the first valid beat on the ports in the
+       cycle of the result's last write or later if that sample has passed
+       (late). The live bit flips only with a swap, and both tags follow it.
+       The sample counter stays even.
      - k-induction, depth 10
      - pass, 9 s
    * - ``ayb_cfg_store``

@@ -150,7 +150,8 @@ module ayb_wbank_props (
   // SWAP MODEL
   // Manual beams swap at the first sample at or past the armed index in the
   // modular sense. Adaptive beams swap at the offset from the window end once
-  // the result is complete, or at the next valid beat if that point has passed.
+  // the done pulse has come, in the cycle that the beat is in s1 or earlier, or
+  // at the next valid beat if that point has passed.
   reg [1:0] f_armed;
   reg [2*AYB_CNT_W-1:0] f_arm_index;
   reg [2*HOLD_W-1:0] f_arm_hold;
@@ -176,8 +177,8 @@ module ayb_wbank_props (
       f_lag1 = wb_count + 48'd1 - f_arm_index[AYB_CNT_W*b+:AYB_CNT_W];
       f_manual_go = ing_beat_valid_s1 && f_armed[b] && !reg_beam_adaptive[b];
       f_here = cov_win_end_s2 ? BEAT_SAMPLES : f_dist[DIST_W*b+:DIST_W];
-      f_auto_go = ing_beat_valid_s1 && f_pending[b] && f_result[b] && reg_beam_adaptive[b] &&
-          !reg_abort && !cov_win_end_s2;
+      f_auto_go = ing_beat_valid_s1 && f_pending[b] && (f_result[b] || sol_wb_done[b]) &&
+          reg_beam_adaptive[b] && !reg_abort && !cov_win_end_s2;
       f_manual_swap[b] = f_manual_go && (!f_lag0[AYB_CNT_W-1] || !f_lag1[AYB_CNT_W-1]);
       f_auto_swap[b] = f_auto_go && (f_here >= f_offset[DIST_W*b+:DIST_W] ||
           {1'b0, f_here} + 1'b1 == {1'b0, f_offset[DIST_W*b+:DIST_W]});

@@ -126,8 +126,8 @@ module ayb_wbank_mirror_chk (
       manual_go = ing_beat_valid_s1 && mir_armed[b] && !reg_beam_adaptive[b];
       here = cov_win_end_s2 ? BEAT_SAMPLES : mir_dist[DIST_W*b+:DIST_W];
       offset = mir_offset[DIST_W*b+:DIST_W];
-      auto_go = ing_beat_valid_s1 && mir_pending[b] && mir_result[b] && reg_beam_adaptive[b] &&
-          !reg_abort && !cov_win_end_s2;
+      auto_go = ing_beat_valid_s1 && mir_pending[b] && (mir_result[b] || sol_wb_done[b]) &&
+          reg_beam_adaptive[b] && !reg_abort && !cov_win_end_s2;
       mir_manual_swap[b] = manual_go && (!lag0[AYB_CNT_W-1] || !lag1[AYB_CNT_W-1]);
       mir_auto_swap[b] = auto_go && (here >= offset || {1'b0, here} + 1'b1 == {1'b0, offset});
       mir_swap[b] = mir_manual_swap[b] || mir_auto_swap[b];

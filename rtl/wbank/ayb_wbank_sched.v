@@ -68,8 +68,10 @@ module ayb_wbank_sched (
 
   wire wb_end_take = cov_win_end_s2 && reg_adaptive && !reg_abort;
   wire wb_discard = wb_auto_pending && !reg_adaptive;
-  wire wb_auto_go = ing_beat_valid_s1 && wb_auto_pending && wb_result_done && reg_adaptive &&
-      !reg_abort && !cov_win_end_s2;
+  // The done pulse comes a cycle after the last shadow write, when the beat that
+  // was on the ports with that write sits in s1, so the pulse itself lets it swap.
+  wire wb_auto_go = ing_beat_valid_s1 && wb_auto_pending && (wb_result_done || sol_done) &&
+      reg_adaptive && !reg_abort && !cov_win_end_s2;
   wire wb_auto_lane0 = wb_auto_go && (wb_remain_zero || wb_remain_neg);
   wire wb_auto_lane1 = wb_auto_go && wb_remain_one;
   wire wb_auto_late = wb_auto_go && wb_remain_neg;
