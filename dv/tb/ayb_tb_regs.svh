@@ -949,6 +949,24 @@ task automatic test_int_engine();
              && data[AYB_SOL_ST_PIVOT_LSB+:6] == 6'd0
              && data[AYB_SOL_ST_BEAM0_CAUSE_LSB+:4] == AYB_CAUSE_SHARED,
       $sformatf("SOLVE_STATUS 0x%08h with zero data", data));
+
+  // zero data with no beam taking part: the shared fault still fires
+  wr(beam_addr(0, AYB_BEAM_CTRL), 32'h0);
+  wr(AYB_REG_INT_STATUS, REG_INT_ALL);
+  reg_single(start);
+  reg_wait_window_end(start);
+  reg_poll_int(AYB_INT_SOLVE_DONE, REG_SOLVE_LIMIT + 2 * REG_EVENT_DELAY,
+               "shared fault solve without a beam", seen);
+  tick(REG_EVENT_DELAY + 4);
+  reg_expect_int(AYB_INT_SOLVE_FAULT, 1'b1, "zero data, no beam taking part");
+  reg_read(AYB_REG_SOLVE_STATUS, data);
+  reg_expect(
+      data[AYB_SOL_ST_SHARED_FAULT_BIT] && !data[AYB_SOL_ST_BEAM0_FAULT_BIT]
+             && data[AYB_SOL_ST_PIVOT_LSB+:6] == 6'd0
+             && data[AYB_SOL_ST_BEAM0_CAUSE_LSB+:4] == AYB_CAUSE_NONE
+             && data[AYB_SOL_ST_BEAM1_CAUSE_LSB+:4] == AYB_CAUSE_NONE,
+      $sformatf("SOLVE_STATUS 0x%08h with zero data and no beam taking part", data));
+  wr(beam_addr(0, AYB_BEAM_CTRL), 32'h1 << AYB_BEAM_ADAPTIVE_BIT);
   source_kind = SRC_RANDOM;
 
   // RUN set during the read-out of a single window defers the first start

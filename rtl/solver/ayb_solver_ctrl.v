@@ -348,7 +348,7 @@ module ayb_solver_ctrl (
               shared_fault
             };
             sol_done_evt <= 1'b1;
-            sol_fault_evt <= shared_fault & (|ctl_part);
+            sol_fault_evt <= shared_fault;
             sol_beam_fault_evt <= beam_own_fault;
             ctl_state <= ST_IDLE;
           end
