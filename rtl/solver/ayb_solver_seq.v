@@ -421,15 +421,17 @@ module ayb_solver_seq #(
   // REGISTERED ISSUE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid <= 1'b0;
+      op_valid  <= 1'b0;
+      op_ram_rd <= 1'b0;
+      op_rhs_rd <= 1'b0;
     end else begin
-      op_valid <= iss_valid & ~seq_flush;
+      op_valid  <= iss_valid & ~seq_flush;
+      op_ram_rd <= iss_ram_rd & iss_valid & ~seq_flush;
+      op_rhs_rd <= iss_rhs_rd & iss_valid & ~seq_flush;
     end
   end
 
   always @(posedge clk) begin
-    op_ram_rd <= iss_ram_rd & iss_valid & ~seq_flush;
-    op_rhs_rd <= iss_rhs_rd & iss_valid & ~seq_flush;
     op_ram_addr <= iss_ram_addr;
     op_rhs_addr <= iss_rhs_addr;
     op_acc_ram <= iss_acc_ram;
