@@ -186,7 +186,9 @@ For every positive finite a with fields e and f, the operator does the following
    that is y0 = T(i) / 1024. Every T(i) lies between 513 and 1020, and none is
    within 0.004 of a rounding tie. An exact way to compute it in integers is
    T(i) = (isqrt(floor(2^29 / ((129 + 2j) x 2^odd))) + 1) div 2. For checking,
-   T(0) = 1020, T(63) = 725, T(64) = 721 and T(127) = 513.
+   T(0) = 1020, T(63) = 725, T(64) = 721 and T(127) = 513. The table in
+   ``ayb_fp_rsqrt_seed.v`` is written by ``scripts/rsqrt_seed_table.py`` with
+   this formula, and ``test-fp`` checks that the two agree.
 4. Run two Newton steps, n = 1 and 2, each as four operations:
 
    ::

@@ -579,7 +579,8 @@ the number of expectations that held.
        SOLVE_CYCLES, a swap on time and a late one (SWAP_OFFSET 0), a commit and
        pending writes during a window, DISCARD by clearing ADAPTIVE in mid-solve,
        a zero constraint (BEAM0_FAULT, cause 2), zero data (SOLVE_FAULT at pivot 0,
-       cause 1), RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
+       cause 1), zero data with no beam taking part (SOLVE_FAULT, both causes 0),
+       RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
      - solve cycles, commit timing
    * - ``reset_alone``
      - 1
