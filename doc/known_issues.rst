@@ -15,20 +15,21 @@ Failing checks
 
    * - issue
      - reason
-   * - swap-after-last-write
-     - A late automatic swap takes effect at the beat one cycle after the cycle
-       that SOLVE_CYCLES counts to, where the specification places it at the
-       beat in the cycle of the last shadow write. With beam 0 solving alone and
-       a swap offset of 0, SOLVE_CYCLES reads 13,165 and the swap is seen at the
-       beat of the window end + 13,166 (``adapt_meet_commit``, seed 1). The same
-       lag shows at every request that meets the last write. A swap sample whose
-       beat is in the cycle of the last write swaps one beat late, with LATE set
-       (``adapt_meet_end``). A clear of ADAPTIVE or an abort taken one cycle
-       after the last write still discards the swap, and the abort also leaves
-       SOLVE_DONE clear and SOLVE_CYCLES unchanged (``adapt_meet_last``). A clear
-       of ADAPTIVE taken in the cycle of the last write does not stop that write,
-       because SOLVE_CYCLES still reads 13,165. The adaptive checker follows the
-       design one beat late and prints each case as KNOWN.
+   * - clear-at-last-write
+     - A clear of ADAPTIVE taken in the cycle of the beam's last shadow write
+       does not stop that write. With beam 0 solving alone, SOLVE_CYCLES still
+       reads 13,165 after the clear, where the specification stops the writes
+       from the cycle of the clear, so that the value counts to an earlier write
+       (``adapt_meet_last``, seed 1, clear taken in cycle 31,350). The result is
+       discarded and no swap follows, as specified. The adaptive checker prints
+       the read as KNOWN.
+   * - abort-after-last-write
+     - An abort taken one cycle after the last shadow write of a solve leaves
+       INT_STATUS.SOLVE_DONE clear, although the solve has written its last
+       result and its swap has taken effect (``adapt_meet_last``, seed 1, abort
+       taken in cycle 91,144). The adaptive checker drops the SOLVE_DONE of a
+       solve that an abort follows within 8 cycles of its last write and prints
+       the case as KNOWN.
    * - commit-after-start
      - A commit taken 3 cycles after the start beat of a SINGLE window, with the
        engine idle before the window, is used by that window's solve. The
@@ -149,9 +150,9 @@ Weaknesses
   leaves the shortened schedule open. The read itself is only checked against the
   values of the two sets of beams.
 * The adaptive checker accepts a late automatic swap at lane 0 of any beat from
-  300 clocks before to one clock after the last shadow write of the solve,
-  because the port log does not show the last write of each beam. The exact
-  beat is checked by the weight bank's formal proof and by its SVA mirror, which
+  300 clocks before the last shadow write of the solve up to that write, because
+  the port log does not show the last write of each beam. The exact beat of each
+  beam is checked by the weight bank's formal proof and by its SVA mirror, which
   is bound in every top-level run.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.

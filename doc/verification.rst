@@ -770,7 +770,7 @@ before:
   end beat, which ``adapt_meet_end`` showed to be wrong.
 * A late automatic swap is due at the beat in the cycle of the last shadow write,
   and a swap sample whose beat is in that cycle is on time. The adaptive checker
-  accepted both one beat later.
+  accepted both one beat later, as the weight bank did before its fix.
 * The adaptive checker now also expects the SWAP and LATE interrupts of every swap
   that it places, manual or automatic.
 * A clear of ADAPTIVE taken in the cycle of the beam's last shadow write stops
@@ -778,9 +778,10 @@ before:
 * The configuration point of a window start is the cycle of its start beat. The
   adaptive checker placed it one cycle later.
 
-The two failing checks found here are listed in *Known issues*
-(``swap-after-last-write`` and ``commit-after-start``). Under each, the adaptive
-checker follows the design and prints the case as KNOWN.
+The three failing checks found here are listed in *Known issues*
+(``clear-at-last-write``, ``abort-after-last-write`` and ``commit-after-start``).
+Under each, the adaptive checker follows the design and prints the case as
+KNOWN.
 
 Results
 ~~~~~~~
@@ -804,7 +805,7 @@ on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
        cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
        258 cycles after it
    * - adaptive tests
-     - the five ``adapt_meet_*`` tests pass, four of them with KNOWN checks. A SWAP_OFFSET
+     - the five ``adapt_meet_*`` tests pass, two of them with KNOWN checks. A SWAP_OFFSET
        written one cycle after the end beat applies to that window. Beam 1 made
        adaptive five cycles after the end beat takes no part, and made manual one
        cycle after it takes no part. The engine writes no word of a shadow that
@@ -812,11 +813,17 @@ on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
        at the beat of an automatic swap leaves the swap in place. SINGLE with ABORT
        starts no window, and a SINGLE during a window or its solve changes
        nothing
+   * - late swaps
+     - every late automatic swap of every adaptive run is on the beat in the
+       cycle of the last shadow write, and a swap sample whose beat is in that
+       cycle swaps on time with LATE clear. Before the weight bank's fix on main
+       the same runs showed every late swap one beat later
    * - KNOWN checks
-     - every late automatic swap of the adaptive tests comes one beat after the
-       specified one (``swap-after-last-write``), also in 12 of the 20 adaptive
-       entries that passed before; the commit three cycles after a window start is
-       used by that window's solve (``commit-after-start``)
+     - a clear of ADAPTIVE in the cycle of the last write leaves SOLVE_CYCLES at
+       13,165 (``clear-at-last-write``), an abort one cycle after the last write
+       leaves SOLVE_DONE clear (``abort-after-last-write``), and the commit three
+       cycles after a window start is used by that window's solve
+       (``commit-after-start``)
 
 Covariance estimator unit test
 ------------------------------

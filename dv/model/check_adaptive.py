@@ -39,7 +39,7 @@ EVENT_DELAY = 24  # clocks from a port event to its status bit
 COMMIT_START_SLACK = 8  # clocks after a window start in which a late-taken commit is KNOWN
 
 # Checks that fail on a listed known issue: reported, not counted as failures
-KNOWN_ISSUES = {"swap-after-last-write", "commit-after-start"}
+KNOWN_ISSUES = {"clear-at-last-write", "abort-after-last-write", "commit-after-start"}
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -365,31 +365,19 @@ class Checker:
             else:
                 self.cal[element] = data
 
-    def overdue_discard(self, b, cycle, what):
-        """A request taken one cycle after a swap was due finds it still pending."""
-        auto = self.beams[b].auto
-        if auto is None or auto.get("overdue") is None:
-            return False
-        self.check_known("swap-after-last-write", False,
-                         f"beam {b} solve {auto['solve'].number}: {what} taken in cycle {cycle} "
-                         f"discards the automatic swap due at the beat in cycle "
-                         f"{auto['overdue'][0]}")
-        return True
-
     def abort(self, cycle):
         self.event(REG["AYB_INT_ABORT_DONE"], cycle, ABORT_WINDOW)
         for solve in self.solves:
-            overdue = [b for b in solve.participants or [] if self.beams[b].auto is not None
-                       and self.beams[b].auto["solve"] is solve
-                       and self.overdue_discard(b, cycle, "an abort")]
-            if overdue and solve.done_cycle is not None and solve.done_cycle < cycle:
-                # the listed issue: the solve still counts as running, no status update
-                solve.aborted = True
+            if "abort-after-last-write" in KNOWN_ISSUES and not solve.aborted and \
+                    solve.done_cycle is not None and \
+                    solve.done_cycle < cycle <= solve.done_cycle + SOLVE_UPDATE:
+                self.check_known("abort-after-last-write", False,
+                                 f"solve {solve.number}: abort taken in cycle {cycle}, "
+                                 f"{cycle - solve.done_cycle} after the last shadow write, "
+                                 f"expected to leave SOLVE_DONE to be set")
                 self.int_events[:] = [e for e in self.int_events
                                       if not (e[0] == REG["AYB_INT_SOLVE_DONE"]
                                               and e[1] == solve.done_cycle)]
-                self.status_expect[:] = [e for e in self.status_expect
-                                         if e[0] != solve.done_cycle]
         self.window = None
         self.next_start = None
         self.start_request = False
@@ -444,7 +432,6 @@ class Checker:
                 beam.armed = None
             if not adaptive and beam.adaptive:
                 discard = beam.auto is not None
-                self.overdue_discard(b, cycle, "a clear of ADAPTIVE")
                 beam.auto = None
                 for solve in self.solves:
                     # writes stop from the cycle of the clear, so a write due in it is lost
@@ -575,9 +562,7 @@ class Checker:
 
         A beam's result may be complete before the last write of the solve, which
         SOLVE_CYCLES marks, so a late swap is accepted at lane 0 of any beat from
-        LATE_SPREAD clocks before that write up to it. A swap due by the beat in
-        the cycle of the last write and seen at the next beat is the listed issue
-        swap-after-last-write.
+        LATE_SPREAD clocks before that write up to it.
         """
         beam = self.beams[b]
         auto = beam.auto
@@ -590,20 +575,6 @@ class Checker:
                 if (out[1] >> (2 * lane + 1) & 1) != beam.live:
                     seen = position + lane
                     break
-        if auto.get("overdue") is not None:
-            due_cycle, due_position = auto["overdue"]
-            case = (f"beam {b} solve {auto['solve'].number}: automatic swap due at position "
-                    f"{due_position} (beat in cycle {due_cycle}, last shadow write in cycle "
-                    f"{ready}) seen at position {seen} in cycle {cycle}")
-            beam.auto = None
-            if seen == position:
-                self.check_known("swap-after-last-write", False, case)
-                self.flip(b, cycle, seen, "auto", solve=auto["solve"], late=True)
-                return
-            self.check(False, case)
-            self.flip(b, cycle, due_position, "auto", solve=auto["solve"],
-                      late=due_position != target)
-            return
         in_reach = cycle >= ready - LATE_SPREAD
         on_time = seen == target and in_reach
         late = seen == position and position > target and in_reach and cycle <= ready
@@ -615,9 +586,6 @@ class Checker:
             (position > target and cycle >= ready)
         if must:
             point = target if position <= target else position
-            if "swap-after-last-write" in KNOWN_ISSUES:
-                auto["overdue"] = (cycle, point)
-                return
             self.check(False, f"beam {b} solve {auto['solve'].number}: no automatic swap seen "
                        f"at position {target} or late up to cycle {ready}")
             self.flip(b, cycle, point, "auto", solve=auto["solve"], late=point != target)
@@ -1015,7 +983,7 @@ class Checker:
                 if not now:
                     high = min(high, solve.leave_cycle - 1 - solve.end_cycle)
                     if seen == high + 1 and len(allowed) == 1:
-                        self.check_known("swap-after-last-write", False,
+                        self.check_known("clear-at-last-write", False,
                                          f"SOLVE_CYCLES read in cycle {cycle}: {seen}, although "
                                          f"the last beam left in the cycle that it counts to")
                         high += 1
