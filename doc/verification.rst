@@ -410,6 +410,8 @@ data, solves it with the bit-accurate solver model (``solver.py``, written from
 Cholesky solve (``lcmv.py``), and checks:
 
 * live weights, scale and TTD read back over APB, bit-exact against the model,
+* the beat of every automatic swap, on time or late, with no tolerance (see
+  below),
 * every output sample of both beams against the banks that the expected swaps
   make live,
 * the output SINR on the steered taps within 0.5 dB of the double-precision LCMV
@@ -426,6 +428,15 @@ before or after the solve, and a later read must return the new ones. The same
 holds for a clear of SOLVE_DONE in those cycles. When a beam leaves during a
 solve, the end is taken from the SOLVE_CYCLES read after it, and that read is
 only checked against the range between the two sets' values.
+
+The ``tuser`` bank bits must show every automatic swap exactly where *Automatic
+swaps* puts it, which depends on the cycle of the beam's last shadow write. With
+one beam taking part, that write is the window-end beat plus the set's
+SOLVE_CYCLES. With both, beam 1's last write ends the solve, and beam 0's is
+taken at 13,165 clocks as when it takes part alone, because *Weight solver*
+(section Schedule) writes beam 0's result first. The interface specification
+itself gives only the last write of the whole solve. If beam 0 leaves a solve,
+beam 1's last write is taken from the SOLVE_CYCLES read after it.
 
 Misses are printed as a list. A check that fails on an issue listed in *Known
 issues* prints ``KNOWN`` with the issue's name and does not fail the run. ``make test-model-adaptive`` checks the
@@ -448,7 +459,9 @@ because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
        end plus 28,800 samples, two windows at interval 270 in ``adapt_sinr3``
    * - ``adapt_kseq``
      - first solve after reset with K = 1 and 3, then K = 4, then K = 1, 2 and 3
-       with stale columns left in the constraint store
+       with stale columns left in the constraint store; swap offsets that put the
+       target on each beam's last shadow write and one beat before it, at even
+       and odd positions
    * - ``adapt_time``
      - K = 4 on both beams, swap offset 0, adaptation time and SOLVE_CYCLES
    * - ``adapt_fallback_qw``

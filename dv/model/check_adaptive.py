@@ -25,6 +25,14 @@ LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
 # SOLVE_CYCLES of the interface specification by the beams taking part
 SOLVE_CYCLES = {(0, 1): 13231, (0,): 13165, (1,): 13167, (): 13106}
+# Clocks from the window-end beat to the last shadow write of each beam. The bank
+# is written beam 0 first (Weight solver, section Schedule), so beam 0 ends where
+# it ends alone and beam 1 ends the solve.
+LAST_WRITE = {
+    (0, 1): {0: SOLVE_CYCLES[(0,)], 1: SOLVE_CYCLES[(0, 1)]},
+    (0,): {0: SOLVE_CYCLES[(0,)]},
+    (1,): {1: SOLVE_CYCLES[(1,)]},
+}
 SINR_MARGIN_DB = 0.5
 CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
@@ -33,7 +41,6 @@ WIN_SNAPS = 256
 STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not compared
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
-LATE_SPREAD = 300  # clocks by which one beam's result may precede the last write
 SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
 
 # Checks that fail on a listed known issue: reported, not counted as failures
@@ -233,14 +240,16 @@ class Checker:
 
         How much earlier the solve ends depends on when the beam left, which the
         specification leaves open, and check_solve_cycles bounds the value read.
+        Beam 0 is written first, so its last write does not move. If beam 1
+        stays, its last write is the last one of the solve and the read gives it.
         """
         done = solve.end_cycle + self.solve_length(solve.end_cycle)
         if done <= cycle:
             return
         solve.done_cycle = done
-        for beam in self.beams:
-            if beam.auto is not None and beam.auto["solve"] is solve:
-                beam.auto["ready"] = done
+        beam = self.beams[1]
+        if beam.auto is not None and beam.auto["solve"] is solve:
+            beam.auto["ready"] = done
 
     def solve_length(self, end_cycle):
         """SOLVE_CYCLES of the solve whose window ended in that cycle, as read later."""
@@ -537,16 +546,18 @@ class Checker:
         self.counter = (self.counter + 2) & CNT_MASK
 
     def auto_swap(self, b, cycle, position):
-        """Place an automatic swap, taking its exact point from the output where allowed.
+        """Compare an automatic swap with the beat that the specification gives.
 
-        A beam's result may be complete before the last write of the solve, which
-        SOLVE_CYCLES marks, so a late swap is accepted at lane 0 of any beat from
-        LATE_SPREAD clocks before that write to one clock after it.
+        The swap is on time at the target position if the beam's last shadow write
+        is in or before the cycle of the target's beat. Otherwise it is late, at
+        lane 0 of the first valid beat in the cycle of that write or later.
         """
         beam = self.beams[b]
         auto = beam.auto
+        solve = auto["solve"]
         target = auto["position"]
         ready = auto["ready"]
+        expected = max(target, position) if cycle >= ready and target <= position + 1 else None
         out = self.log.outs[b].get(cycle + LATENCY)
         seen = None
         if out is not None:
@@ -554,21 +565,22 @@ class Checker:
                 if (out[1] >> (2 * lane + 1) & 1) != beam.live:
                     seen = position + lane
                     break
-        in_reach = cycle >= ready - LATE_SPREAD
-        on_time = seen == target and in_reach
-        late = seen == position and position > target and in_reach and cycle <= ready + 1
-        if on_time or late:
-            self.flip(b, cycle, seen, "auto", solve=auto["solve"], late=late)
-            beam.auto = None
+        if expected is None and seen is None:
             return
-        must = (position <= target <= position + 1 and cycle >= ready + 1) or \
-            (position > target and cycle > ready + 1)
-        if must:
-            self.check(False, f"beam {b} solve {auto['solve'].number}: no automatic swap seen "
-                       f"at position {target} or late up to cycle {ready + 1}")
-            point = target if position <= target else position
-            self.flip(b, cycle, point, "auto", solve=auto["solve"], late=point != target)
-            beam.auto = None
+        where = (f"beam {b} solve {solve.number}: window end in cycle {solve.end_cycle}, "
+                 f"target position {target}, last shadow write in cycle {ready}")
+        if expected is None:
+            self.check(False, f"{where}, swap seen at position {seen} in the beat of cycle {cycle}"
+                       f" before the specified point")
+        elif seen is None:
+            self.check(False, f"{where}, no swap seen at position {expected} in the beat of "
+                       f"cycle {cycle}")
+        else:
+            self.check(seen == expected, f"{where}, swap seen at position {seen} in the beat of "
+                       f"cycle {cycle}, expected position {expected}")
+        point = seen if seen is not None else expected
+        self.flip(b, cycle, point, "auto", solve=solve, late=point != target)
+        beam.auto = None
 
     def flip(self, b, cycle, position, kind, solve=None, late=False):
         beam = self.beams[b]
@@ -674,7 +686,8 @@ class Checker:
             beam = self.beams[b]
             beam.banks[1 - beam.live].load(solve.result.beams[b])
             target = solve.end_position + solve.swap_offset
-            beam.auto = {"solve": solve, "position": target, "ready": solve.done_cycle}
+            ready = solve.end_cycle + LAST_WRITE[solve.end_participants][b]
+            beam.auto = {"solve": solve, "position": target, "ready": ready}
 
     def finish_solve(self, solve, cycle):
         self.event(REG["AYB_INT_SOLVE_DONE"], cycle)

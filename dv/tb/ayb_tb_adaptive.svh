@@ -5,6 +5,7 @@
 localparam int ADAPT_POLL_GAP = 32;  // clocks between status polls
 localparam int ADAPT_SOLVE_WAIT = 80000;  // clocks allowed for a window and its solve
 localparam int ADAPT_LIMIT = 14400;
+localparam int ADAPT_LAST_WRITE[2] = '{13165, 13231};  // window end to each beam's last write
 
 int adapt_loading = 0;
 string adapt_dir;
@@ -215,9 +216,18 @@ endtask
 
 // K = 1, 2, 3 AFTER K = 4, AND THE FIRST SOLVE AFTER RESET
 // A commit made during solve n takes effect at the configuration point of
-// solve n + 1, so each commit is issued one solve ahead.
+// solve n + 1, so each commit is issued one solve ahead. The swap offsets of
+// the later solves put a target on a beam's last shadow write and one beat
+// before it, so the swaps land on either side of the on-time limit.
 task automatic test_adapt_kseq();
   string order[4] = '{"main", "k1", "k2", "k3"};
+  int offsets[5] = '{
+      0,
+      2 * ADAPT_LAST_WRITE[0],
+      2 * ADAPT_LAST_WRITE[0] - 1,
+      2 * ADAPT_LAST_WRITE[1] + 1,
+      2 * ADAPT_LAST_WRITE[1] - 2
+  };
   max_cycles = 140000;
   adapt_setup("adapt_i3", "k1", 2'b11, 0, AYB_WIN_INTERVAL_MIN);
   adapt_start(1'b1);
@@ -231,6 +241,7 @@ task automatic test_adapt_kseq();
       end
     end
     adapt_wait_solve();
+    if (n < 4) wr(AYB_REG_SWAP_OFFSET, 32'(offsets[n+1]));
     adapt_collect(2'b11);
   end
   adapt_stop();
