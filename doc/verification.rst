@@ -520,7 +520,7 @@ itself, each against a number from the specification:
   from the first valid beat in the cycle of the SINGLE write;
 * SOLVE_DONE comes within 14,400 clocks after the window end, so an automatic swap
   28,800 samples after a gap-free window end is on time, and SOLVE_CYCLES equals
-  the specified value for beam 0 taking part alone;
+  the specified value for beam 0 taking part alone and for no beam;
 * an idle commit ends within 260 cycles, and a commit that waited ends after an
   abort or at the next window start at the latest.
 
@@ -592,7 +592,9 @@ the number of expectations that held.
        SOLVE_CYCLES, a swap on time and a late one (SWAP_OFFSET 0), a commit and
        pending writes during a window, DISCARD by clearing ADAPTIVE in mid-solve,
        a zero constraint (BEAM0_FAULT, cause 2), zero data (SOLVE_FAULT at pivot 0,
-       cause 1), zero data with no beam taking part (SOLVE_FAULT, both causes 0),
+       cause 1), zero data with no beam taking part (SOLVE_FAULT with ``irq``,
+       SOLVE_STATUS with NONFINITE and pivot 0, both causes 0, SOLVE_CYCLES
+       13,106, no beam interrupt),
        RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
      - solve cycles, commit timing
    * - ``reset_alone``

@@ -3,6 +3,7 @@
 localparam int REG_WINDOW_BEATS = AYB_SNAP_PERIOD * (AYB_WIN_SNAPS - 1);  // start to end beat
 localparam int REG_SOLVE_LIMIT = 14400;  // window end to new weights live
 localparam int REG_SOLVE_CYCLES_BEAM0 = 13165;  // specified for beam 0 taking part alone
+localparam int REG_SOLVE_CYCLES_NONE = 13106;  // specified for no beam taking part
 localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
@@ -818,6 +819,7 @@ endtask
 // INTERRUPT SOURCES OF THE ENGINE, ON SINGLE WINDOWS
 task automatic test_int_engine();
   logic [31:0] data;
+  logic [31:0] expected;
   longint unsigned start;
   longint seen, polls, commit_cycle;
   bit err;
@@ -951,21 +953,43 @@ task automatic test_int_engine();
       $sformatf("SOLVE_STATUS 0x%08h with zero data", data));
 
   // zero data with no beam taking part: the shared fault still fires
+  // Clear ADAPTIVE only after the fallback swap, so that nothing is discarded.
+  reg_wait_beats(start + REG_WINDOW_BEATS + AYB_SWAP_OFFSET_MAX / 2 + REG_EVENT_DELAY + 1);
+  reg_expect_int(AYB_INT_BEAM0_SWAP, 1'b1, "fallback swap after the shared fault");
   wr(beam_addr(0, AYB_BEAM_CTRL), 32'h0);
+  tick(REG_EVENT_DELAY + 4);
+  reg_expect_int(AYB_INT_BEAM0_DISCARD, 1'b0, "ADAPTIVE cleared with nothing pending");
+  wr(AYB_REG_INT_ENABLE, 32'h1 << AYB_INT_SOLVE_FAULT);
   wr(AYB_REG_INT_STATUS, REG_INT_ALL);
   reg_single(start);
   reg_wait_window_end(start);
-  reg_poll_int(AYB_INT_SOLVE_DONE, REG_SOLVE_LIMIT + 2 * REG_EVENT_DELAY,
-               "shared fault solve without a beam", seen);
-  tick(REG_EVENT_DELAY + 4);
-  reg_expect_int(AYB_INT_SOLVE_FAULT, 1'b1, "zero data, no beam taking part");
-  reg_read(AYB_REG_SOLVE_STATUS, data);
+  reg_expect(!irq, "irq high at the window end with only SOLVE_FAULT enabled");
+
+  reg_wait_cycle(reg_end_cycle + REG_SOLVE_CYCLES_NONE + REG_EVENT_DELAY + 1);
+  reg_read(AYB_REG_INT_STATUS, data);
+  expected = (32'h1 << AYB_INT_WINDOW_END) | (32'h1 << AYB_INT_SOLVE_DONE)
+      | (32'h1 << AYB_INT_SOLVE_FAULT);
   reg_expect(
-      data[AYB_SOL_ST_SHARED_FAULT_BIT] && !data[AYB_SOL_ST_BEAM0_FAULT_BIT]
-             && data[AYB_SOL_ST_PIVOT_LSB+:6] == 6'd0
-             && data[AYB_SOL_ST_BEAM0_CAUSE_LSB+:4] == AYB_CAUSE_NONE
-             && data[AYB_SOL_ST_BEAM1_CAUSE_LSB+:4] == AYB_CAUSE_NONE,
-      $sformatf("SOLVE_STATUS 0x%08h with zero data and no beam taking part", data));
+      data == expected, $sformatf(
+      "INT_STATUS 0x%08h after zero data with no beam taking part, expected 0x%08h", data, expected
+      ));
+  reg_expect(irq, "irq low with SOLVE_FAULT set and enabled");
+  reg_read(AYB_REG_SOLVE_STATUS, data);
+  expected = (32'h1 << AYB_SOL_ST_SHARED_FAULT_BIT) | (32'h1 << AYB_SOL_ST_NONFINITE_BIT);
+  reg_expect(
+      data == expected, $sformatf(
+      "SOLVE_STATUS 0x%08h with zero data and no beam taking part, expected 0x%08h", data, expected
+      ));
+  reg_read(AYB_REG_SOLVE_CYCLES, data);
+  reg_expect(data == REG_SOLVE_CYCLES_NONE, $sformatf(
+             "SOLVE_CYCLES %0d with no beam taking part, specified %0d", data, REG_SOLVE_CYCLES_NONE
+             ));
+  reg_read(AYB_REG_ENGINE_STATUS, data);
+  reg_expect(data[3:0] == 4'h0, $sformatf("ENGINE_STATUS 0x%08h after the solve", data));
+  wr(AYB_REG_INT_STATUS, 32'h1 << AYB_INT_SOLVE_FAULT);
+  reg_read(AYB_REG_INT_STATUS, data);
+  reg_expect(!irq, "irq high after clearing SOLVE_FAULT");
+  wr(AYB_REG_INT_ENABLE, 32'h1 << AYB_INT_SOLVE_DONE);
   wr(beam_addr(0, AYB_BEAM_CTRL), 32'h1 << AYB_BEAM_ADAPTIVE_BIT);
   source_kind = SRC_RANDOM;
 
