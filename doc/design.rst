@@ -132,6 +132,10 @@ Timing of the internal signals:
 * ``reg_run`` is the RUN bit. ``reg_single`` and ``reg_abort`` are one-cycle pulses.
   ``reg_single`` is not pulsed while RUN is high or ``sol_busy`` is high.
   ``reg_abort`` also pulses when RUN is cleared.
+* ``reg_adaptive_clear[b]`` is high in the cycle in which a write that clears
+  ADAPTIVE of beam b is taken, one cycle before ``reg_beam_adaptive[b]`` falls.
+  It comes straight from the APB decode, so the solver can drop that beam's write
+  in the same cycle.
 * All ``*_evt`` signals are one-cycle pulses that set INT_STATUS bits.
 
 Host ports

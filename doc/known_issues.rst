@@ -9,36 +9,7 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - issue
-     - reason
-   * - clear-at-last-write
-     - A clear of ADAPTIVE taken in the cycle of the beam's last shadow write
-       does not stop that write. With beam 0 solving alone, SOLVE_CYCLES still
-       reads 13,165 after the clear, where the specification stops the writes
-       from the cycle of the clear, so that the value counts to an earlier write
-       (``adapt_meet_last``, seed 1, clear taken in cycle 31,350). The result is
-       discarded and no swap follows, as specified. The adaptive checker prints
-       the read as KNOWN.
-   * - abort-after-last-write
-     - An abort taken one cycle after the last shadow write of a solve leaves
-       INT_STATUS.SOLVE_DONE clear, although the solve has written its last
-       result and its swap has taken effect (``adapt_meet_last``, seed 1, abort
-       taken in cycle 91,144). The adaptive checker drops the SOLVE_DONE of a
-       solve that an abort follows within 8 cycles of its last write and prints
-       the case as KNOWN.
-   * - commit-after-start
-     - A commit taken 3 cycles after the start beat of a SINGLE window, with the
-       engine idle before the window, is used by that window's solve. The
-       specification puts the configuration point at the window start, so the
-       commit should wait until the engine is idle after the solve
-       (``adapt_meet_commit``, seed 1). A commit 2,000 cycles after a start waits
-       as specified (``adapt_commit_rules``). The adaptive checker takes a commit
-       up to 8 cycles after a window start into that window's solve and prints
-       it as KNOWN.
+No check fails at present.
 
 Missed or unmeasured targets
 ----------------------------

@@ -258,7 +258,12 @@ Configuration point and prefetch
 
 When a window has started and no solve is in flight, the solver pulses the
 configuration request of the beam configuration store and waits for its answer,
-so a waiting commit takes effect there. It then reads the committed C of both
+so a waiting commit takes effect there. The request comes three cycles after the
+start beat, or up to seven cycles after the last write of the solve before, so
+the solver also passes the age of the configuration point in clocks
+(``cfg_point_age``). The store
+takes a waiting commit only if it was accepted no later than the point, or if its
+copy is already running. It then reads the committed C of both
 beams (512 reads, back to back) into the right-hand-side store, writing zeros for
 columns k >= K. The load is off the adaptation path, because a window lasts
 far longer than it. A solve does not start before its load has finished.
@@ -270,14 +275,19 @@ Participation, abort and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A beam takes part in a solve when it is adaptive in the cycle of the window-end
-  pulse. Clearing ADAPTIVE removes it at once: the solver writes nothing more to
-  that beam and sends it no done pulse.
+  pulse. Clearing ADAPTIVE removes it at once: the register file passes the clear
+  on in the cycle in which it is taken, and from that cycle the solver writes
+  nothing more to that beam and sends it no done pulse.
 * ENGINE_CTRL.ABORT, or clearing RUN, stops the solver in the next cycle. Results
   still in the operator pipelines are dropped, no further bank write is made and no
   done pulse is sent. ABORT_DONE fires once the solver is idle again.
+* An abort pulse that arrives after the last write of a solve finishes that solve
+  instead, in the cycle of the pulse, with its status, SOLVE_CYCLES and
+  SOLVE_DONE.
 * SOLVE_STATUS is updated when the last result of a solve is written, together
   with SOLVE_CYCLES and SOLVE_DONE.
-* ENGINE_STATUS.SOLVE is high from the window-end pulse to the last bank write.
+* ENGINE_STATUS.SOLVE is high from the window-end pulse to the cycle before the
+  last bank write, and SINGLE is taken again from that write on.
   ENGINE_STATUS.WRITE is high while the solver writes shadows.
 
 Schedule

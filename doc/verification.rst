@@ -778,10 +778,11 @@ before:
 * The configuration point of a window start is the cycle of its start beat. The
   adaptive checker placed it one cycle later.
 
-The three failing checks found here are listed in *Known issues*
-(``clear-at-last-write``, ``abort-after-last-write`` and ``commit-after-start``).
-Under each, the adaptive checker follows the design and prints the case as
-KNOWN.
+The three checks that failed here (``clear-at-last-write``,
+``abort-after-last-write`` and ``commit-after-start``) were first listed in
+*Known issues*, with the adaptive checker printing them as KNOWN. The solver and
+its configuration store have since been fixed, and the checker now holds all
+three cases strictly.
 
 Results
 ~~~~~~~
@@ -824,6 +825,15 @@ on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
        leaves SOLVE_DONE clear (``abort-after-last-write``), and the commit three
        cycles after a window start is used by that window's solve
        (``commit-after-start``)
+
+After the fixes we ran the same entries again with ``dv/tb/run_tests.py`` and
+four jobs (the five ``adapt_meet_*`` runs, every other ``adapt_*`` entry,
+``int_engine``, ``abort_engine``, ``reset_solve*`` and ``regs_*``, 37 runs). All
+37 pass with no KNOWN check. In ``adapt_meet_last`` SOLVE_CYCLES reads 13,164
+after the clear in the cycle of the last write, and the abort one cycle after
+the last write leaves SOLVE_DONE set and SOLVE_CYCLES at 13,165. In
+``adapt_meet_commit`` the solve of the window that the commit follows by three
+cycles uses the earlier set. The streaming ``meet_*`` entries were not rerun.
 
 Covariance estimator unit test
 ------------------------------

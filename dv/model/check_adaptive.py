@@ -36,10 +36,9 @@ ABORT_WINDOW = 16
 LATE_SPREAD = 300  # clocks by which one beam's result may precede the last write
 SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
 EVENT_DELAY = 24  # clocks from a port event to its status bit
-COMMIT_START_SLACK = 8  # clocks after a window start in which a late-taken commit is KNOWN
 
 # Checks that fail on a listed known issue: reported, not counted as failures
-KNOWN_ISSUES = {"clear-at-last-write", "abort-after-last-write", "commit-after-start"}
+KNOWN_ISSUES = set()
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -367,17 +366,6 @@ class Checker:
 
     def abort(self, cycle):
         self.event(REG["AYB_INT_ABORT_DONE"], cycle, ABORT_WINDOW)
-        for solve in self.solves:
-            if "abort-after-last-write" in KNOWN_ISSUES and not solve.aborted and \
-                    solve.done_cycle is not None and \
-                    solve.done_cycle < cycle <= solve.done_cycle + SOLVE_UPDATE:
-                self.check_known("abort-after-last-write", False,
-                                 f"solve {solve.number}: abort taken in cycle {cycle}, "
-                                 f"{cycle - solve.done_cycle} after the last shadow write, "
-                                 f"expected to leave SOLVE_DONE to be set")
-                self.int_events[:] = [e for e in self.int_events
-                                      if not (e[0] == REG["AYB_INT_SOLVE_DONE"]
-                                              and e[1] == solve.done_cycle)]
         self.window = None
         self.next_start = None
         self.start_request = False
@@ -496,7 +484,7 @@ class Checker:
                 return
             if self.engine_idle(cycle):
                 self.take_commit(b, cycle)
-            elif not self.commit_after_start(b, cycle):
+            else:
                 beam.commit_wait = cycle
             return
         if not is_cfg:
@@ -674,25 +662,6 @@ class Checker:
             # last result written
             if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
                 self.finish_solve(solve, cycle)
-
-    def commit_after_start(self, b, cycle):
-        """The listed issue commit-after-start: a commit accepted within a few cycles
-        after the configuration point of a window start is taken by that point."""
-        if "commit-after-start" not in KNOWN_ISSUES:
-            return False
-        for solve in self.solves:
-            if solve.config_cycle == solve.start_cycle and solve.end_cycle is None \
-                    and not solve.aborted \
-                    and 0 < cycle - solve.start_cycle <= COMMIT_START_SLACK:
-                self.check_known("commit-after-start", False,
-                                 f"cycle {cycle}: commit of beam {b} accepted "
-                                 f"{cycle - solve.start_cycle} cycles after the start beat of "
-                                 f"the window (cycle {solve.start_cycle}) is expected to wait, "
-                                 f"and is taken by that window's solve")
-                self.take_commit(b, cycle)
-                solve.configs[b] = self.beams[b].committed.copy()
-                return True
-        return False
 
     def config_point(self, solve, cycle):
         for b, beam in enumerate(self.beams):
@@ -982,11 +951,6 @@ class Checker:
                 high = SOLVE_CYCLES[start]
                 if not now:
                     high = min(high, solve.leave_cycle - 1 - solve.end_cycle)
-                    if seen == high + 1 and len(allowed) == 1:
-                        self.check_known("clear-at-last-write", False,
-                                         f"SOLVE_CYCLES read in cycle {cycle}: {seen}, although "
-                                         f"the last beam left in the cycle that it counts to")
-                        high += 1
                 ranges.append((low, high, f"for beams {list(start)} of which "
                                f"{list(now)} stayed"))
         expected = " or ".join(f"{low}" if low == high else f"{low} to {high}"

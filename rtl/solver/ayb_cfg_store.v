@@ -13,6 +13,7 @@ module ayb_cfg_store (
     output wire [ 31:0] cfg_reg_rdata,
     // ENGINE
     input  wire         eng_idle,
+    input  wire [  3:0] cfg_point_age,    // clocks since the configuration point
     input  wire         cfg_apply_req,
     output wire         cfg_apply_done,
     input  wire         cfg_rd_en,
@@ -56,6 +57,8 @@ module ayb_cfg_store (
   localparam [15:0] BEAM1_BASE = AYB_REG_BEAM_BASE * 2;
   localparam [15:0] CFG_F_END = 16'h0060;  // end of the four CFG_F words
   localparam integer F_IDX_W = 2;
+  localparam integer AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam integer QW_IDX_W = 6;
 
   // PADDR[1:0] are ignored, as for every APB register of the block.
@@ -271,6 +274,7 @@ module ayb_cfg_store (
       // Commit state
       reg busy_q;
       reg take_q;
+      reg [AGE_W-1:0] accept_age_q;  // clocks since the commit was accepted
       reg copy_active_q;
       reg [COPY_CNT_W-1:0] copy_cnt_q;
       reg commit_evt_q;
@@ -289,18 +293,26 @@ module ayb_cfg_store (
           copy_active_q <= 1'b0;
           copy_cnt_q    <= {COPY_CNT_W{1'b0}};
           commit_evt_q  <= 1'b0;
+          accept_age_q  <= AGE_MAX;
         end else begin
           commit_evt_q <= copy_last;
+          if (accept) begin
+            accept_age_q <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+          end else if (accept_age_q != AGE_MAX) begin
+            accept_age_q <= accept_age_q + 1'b1;
+          end
           if (copy_last) begin
             busy_q <= 1'b0;
           end else if (accept) begin
             busy_q <= 1'b1;
           end
-          // A commit accepted in the cycle of the configuration point is taken.
+          // The request comes a few cycles after its configuration point, so a
+          // commit accepted since then is left for the next point. One whose
+          // copy already runs is always taken, because the load must wait for it.
           if (copy_last) begin
             take_q <= 1'b0;
           end else if (cfg_apply_req) begin
-            take_q <= busy_q | accept;
+            take_q <= busy_q & ((accept_age_q >= cfg_point_age) | copy_active_q | copy_start);
           end
           if (copy_start) begin
             copy_active_q <= 1'b1;

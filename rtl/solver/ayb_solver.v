@@ -7,6 +7,7 @@ module ayb_solver (
     input  wire          reg_abort,
     input  wire [  31:0] reg_loading,
     input  wire [   1:0] reg_beam_adaptive,
+    input  wire [   1:0] reg_adaptive_clear,
     // HOST PORT
     input  wire          reg_sol_sel,
     input  wire          reg_sol_write,
@@ -55,6 +56,7 @@ module ayb_solver (
 
   // CONFIGURATION STORE
   wire         eng_idle;
+  wire [  3:0] cfg_point_age;
   wire         cfg_apply_req;
   wire         cfg_apply_done;
   // Reads are timed on the fixed two-cycle latency of the store, so its valid is
@@ -90,6 +92,7 @@ module ayb_solver (
       .cfg_reg_err    (sol_reg_err),
       .cfg_reg_rdata  (sol_reg_rdata),
       .eng_idle       (eng_idle),
+      .cfg_point_age  (cfg_point_age),
       .cfg_apply_req  (cfg_apply_req),
       .cfg_apply_done (cfg_apply_done),
       .cfg_rd_en      (load_cfg_rd_en | wr_cfg_rd_en),
@@ -158,11 +161,13 @@ module ayb_solver (
       .reg_run           (reg_run),
       .reg_abort         (reg_abort),
       .reg_beam_adaptive (reg_beam_adaptive),
+      .reg_adaptive_clear(reg_adaptive_clear),
       .cov_win_start     (cov_win_start),
       .cov_win_end_s2    (cov_win_end_s2),
       .cov_win_ready     (cov_win_ready),
       .cov_window_active (cov_window_active),
       .eng_idle          (eng_idle),
+      .cfg_point_age     (cfg_point_age),
       .cfg_apply_req     (cfg_apply_req),
       .cfg_apply_done    (cfg_apply_done),
       .ctl_flush         (ctl_flush),
@@ -203,6 +208,9 @@ module ayb_solver (
       .ctl_part          (ctl_part),
       .ctl_fallback      (ctl_fallback),
       .sol_wb_we         (sol_wb_we),
+      .sol_wb_meta       (sol_wb_meta),
+      .sol_wb_beam       (sol_wb_beam),
+      .sol_wb_done       (sol_wb_done),
       .buf_shared_nf     (buf_shared_nf),
       .buf_beam_nf       (buf_beam_nf),
       .sol_busy          (sol_busy),

@@ -5,12 +5,14 @@ module ayb_solver_ctrl (
     input  wire        reg_run,
     input  wire        reg_abort,
     input  wire [ 1:0] reg_beam_adaptive,
+    input  wire [ 1:0] reg_adaptive_clear,
     input  wire        cov_win_start,
     input  wire        cov_win_end_s2,
     input  wire        cov_win_ready,
     input  wire        cov_window_active,
     // CONFIGURATION STORE
     output wire        eng_idle,
+    output reg  [ 3:0] cfg_point_age,
     output reg         cfg_apply_req,
     input  wire        cfg_apply_done,
     // PHASES
@@ -49,9 +51,12 @@ module ayb_solver_ctrl (
     output reg         ctl_write_start,
     input  wire        wr_done,
     input  wire        wr_writing,
-    output reg  [ 1:0] ctl_part,
+    output wire [ 1:0] ctl_part,
     output reg  [ 1:0] ctl_fallback,
     input  wire        sol_wb_we,
+    input  wire        sol_wb_meta,
+    input  wire        sol_wb_beam,
+    input  wire [ 1:0] sol_wb_done,
     input  wire        buf_shared_nf,
     input  wire [ 1:0] buf_beam_nf,
     // STATUS
@@ -103,6 +108,7 @@ module ayb_solver_ctrl (
   reg        ctl_piv_failed;
   reg [ 5:0] ctl_piv_fail_idx;
   reg [ 1:0] ctl_beam_nf;
+  reg [ 1:0] ctl_part_q;
 
   assign ctl_flush = reg_abort;
   wire all_done = &seq_done;
@@ -112,8 +118,9 @@ module ayb_solver_ctrl (
   // idle and a waiting commit goes ahead.
   assign eng_idle = !ctl_run_armed && !cov_window_active && !ctl_end_pending &&
       (ctl_state == ST_IDLE || ctl_state == ST_READY);
-  assign sol_busy = ctl_counting;
   assign sol_writing = wr_writing;
+  // a clear of ADAPTIVE stops the writes of its beam in its own cycle
+  assign ctl_part = ctl_part_q & ~reg_adaptive_clear;
 
   // RANGE CHECK
   // E = e - 62 must lie in -32..31 and SH - E in 0..47.
@@ -140,7 +147,7 @@ module ayb_solver_ctrl (
 
   always @(*) begin
     for (b = 0; b < 2; b = b + 1) begin
-      if (!ctl_part[b]) cause[b] = AYB_CAUSE_NONE;
+      if (!ctl_part_q[b]) cause[b] = AYB_CAUSE_NONE;
       else if (shared_fault) cause[b] = AYB_CAUSE_SHARED;
       else if (gram_fault[b]) cause[b] = AYB_CAUSE_GRAM_PIVOT;
       else if (beam_nf[b]) cause[b] = AYB_CAUSE_NONFINITE;
@@ -179,7 +186,7 @@ module ayb_solver_ctrl (
       ctl_wait <= 1'b0;
       ctl_drain <= 5'd0;
       ctl_piv <= 7'd0;
-      ctl_part <= 2'b00;
+      ctl_part_q <= 2'b00;
       ctl_fallback <= 2'b00;
       cfg_apply_req <= 1'b0;
       ctl_prefetch_start <= 1'b0;
@@ -191,11 +198,7 @@ module ayb_solver_ctrl (
       ctl_tzg_start <= 1'b0;
       ctl_back_start <= 1'b0;
       ctl_write_start <= 1'b0;
-      sol_done_evt <= 1'b0;
-      sol_fault_evt <= 1'b0;
-      sol_beam_fault_evt <= 2'b00;
       sol_abort_done_evt <= 1'b0;
-      sol_status <= 32'd0;
     end else begin
       cfg_apply_req <= 1'b0;
       ctl_prefetch_start <= 1'b0;
@@ -207,22 +210,19 @@ module ayb_solver_ctrl (
       ctl_tzg_start <= 1'b0;
       ctl_back_start <= 1'b0;
       ctl_write_start <= 1'b0;
-      sol_done_evt <= 1'b0;
-      sol_fault_evt <= 1'b0;
-      sol_beam_fault_evt <= 2'b00;
       sol_abort_done_evt <= 1'b0;
       ctl_wait <= 1'b0;
 
       // Participation is latched at the window end and dropped when a beam
       // stops being adaptive.
-      ctl_part <= ctl_part & reg_beam_adaptive;
+      ctl_part_q <= ctl_part & reg_beam_adaptive;
       if (cov_win_start) begin
         ctl_point_pending <= 1'b1;
       end
       if (cov_win_end_s2) begin
         ctl_end_pending <= 1'b1;
         if (!in_solve) begin
-          ctl_part <= reg_beam_adaptive;
+          ctl_part_q <= reg_beam_adaptive;
         end
       end
 
@@ -231,7 +231,7 @@ module ayb_solver_ctrl (
         ctl_point_pending <= 1'b0;
         ctl_end_pending <= 1'b0;
         ctl_aborting <= 1'b1;
-        ctl_part <= 2'b00;
+        ctl_part_q <= 2'b00;
       end else if (ctl_aborting) begin
         ctl_aborting <= 1'b0;
         sol_abort_done_evt <= 1'b1;
@@ -335,21 +335,6 @@ module ayb_solver_ctrl (
             end
           end
           ST_FINISH: begin
-            sol_status <= {
-              8'd0,
-              cause[1],
-              cause[0],
-              2'b00,
-              ctl_piv_fail_idx,
-              4'd0,
-              ctl_shared_nf,
-              beam_own_fault[1],
-              beam_own_fault[0],
-              shared_fault
-            };
-            sol_done_evt <= 1'b1;
-            sol_fault_evt <= shared_fault;
-            sol_beam_fault_evt <= beam_own_fault;
             ctl_state <= ST_IDLE;
           end
           default: begin
@@ -357,6 +342,94 @@ module ayb_solver_ctrl (
           end
         endcase
       end
+    end
+  end
+
+  // END OF A SOLVE
+  // A solve ends with its last shadow write, or with its write phase if it
+  // writes nothing. An abort taken from that cycle on no longer discards it.
+  localparam [3:0] AGE_MAX = 4'd15;
+  localparam [3:0] AGE_START = 4'd3;  // the start pulse is two cycles after its beat
+  localparam [3:0] AGE_LAST_WRITE = 4'd2;
+  localparam [3:0] AGE_NO_WRITE = 4'd1;
+
+  reg [1:0] ctl_beam_done;  // result of the beam written
+  reg ctl_ended_q;
+
+  wire wrote = (ctl_last_write != 32'd0);
+  wire [1:0] beam_done = ctl_beam_done | sol_wb_done;
+  wire words_left = (ctl_part & ~beam_done) != 2'b00;
+  wire end_by_write = (ctl_state == ST_WRITE) && wrote && !words_left && !ctl_ended_q;
+  wire end_no_write = (ctl_state == ST_FINISH) && !wrote;
+  wire ended = ctl_ended_q || end_by_write;
+  wire       last_write = sol_wb_we && sol_wb_meta &&
+      ((ctl_part & ~beam_done & ~(2'b01 << sol_wb_beam)) == 2'b00);
+  wire finish = reg_abort ? (ctl_counting && ended) : (ctl_state == ST_FINISH);
+
+  // SINGLE is taken again from the cycle of the last write.
+  assign sol_busy = ctl_counting && !ended && !last_write && (ctl_state != ST_FINISH);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_beam_done <= 2'b00;
+      ctl_ended_q   <= 1'b0;
+    end else if (reg_abort || ctl_state == ST_IDLE || ctl_state == ST_READY) begin
+      ctl_beam_done <= 2'b00;
+      ctl_ended_q   <= 1'b0;
+    end else begin
+      ctl_beam_done <= beam_done;
+      ctl_ended_q   <= ended;
+    end
+  end
+
+  // STATUS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_status <= 32'd0;
+      sol_done_evt <= 1'b0;
+      sol_fault_evt <= 1'b0;
+      sol_beam_fault_evt <= 2'b00;
+    end else begin
+      sol_done_evt <= finish;
+      sol_fault_evt <= finish && shared_fault;
+      sol_beam_fault_evt <= {2{finish}} & beam_own_fault;
+      if (finish) begin
+        sol_status <= {
+          8'd0,
+          cause[1],
+          cause[0],
+          2'b00,
+          ctl_piv_fail_idx,
+          4'd0,
+          ctl_shared_nf,
+          beam_own_fault[1],
+          beam_own_fault[0],
+          shared_fault
+        };
+      end
+    end
+  end
+
+  // CONFIGURATION POINT
+  // The point is the later of the start beat and the end of the solve before,
+  // and each is seen one or two cycles late. The store compares this age with
+  // the age of a waiting commit when the request arrives.
+  reg [3:0] age_step;
+
+  always @(*) begin
+    age_step = (cfg_point_age == AGE_MAX) ? AGE_MAX : cfg_point_age + 4'd1;
+    if (cov_win_start && age_step > AGE_START) age_step = AGE_START;
+    if (end_by_write) age_step = AGE_LAST_WRITE;
+    if (end_no_write) age_step = AGE_NO_WRITE;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_point_age <= AGE_MAX;
+    end else if (reg_abort) begin
+      cfg_point_age <= AGE_MAX;
+    end else begin
+      cfg_point_age <= age_step;
     end
   end
 
@@ -425,7 +498,11 @@ module ayb_solver_ctrl (
       ctl_last_write <= 32'd0;
       sol_cycles <= 32'd0;
     end else begin
-      if (reg_abort) begin
+      if (finish) begin
+        ctl_counting <= 1'b0;
+        // with no beam taking part the count ends with the write phase
+        sol_cycles   <= wrote ? ctl_last_write : ctl_count;
+      end else if (reg_abort) begin
         ctl_counting <= 1'b0;
       end else if (cov_win_end_s2 && !in_solve) begin
         ctl_counting <= 1'b1;
@@ -435,11 +512,6 @@ module ayb_solver_ctrl (
         ctl_count <= ctl_count + 32'd1;
         if (sol_wb_we) begin
           ctl_last_write <= ctl_count;
-        end
-        if (ctl_state == ST_FINISH) begin
-          ctl_counting <= 1'b0;
-          // with no beam taking part the count ends with the write phase
-          sol_cycles   <= (ctl_last_write != 32'd0) ? ctl_last_write : ctl_count;
         end
       end
     end
