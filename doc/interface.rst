@@ -262,13 +262,16 @@ Ownership of the shadow
   SHADOW_TTD or SHADOW_W of an adaptive beam is refused with PSLVERR and has no
   effect. Reads are always allowed.
 * Setting ADAPTIVE hands the shadow to the engine at once and cancels a pending
-  manual arm (BEAMb_ARM_CANCEL). A beam takes part in a solve only if it is
-  adaptive when its window ends, so a beam made adaptive during a solve is first
-  written by the next one.
+  manual arm (BEAMb_ARM_CANCEL). An arm whose swap sample's beat is on the lane
+  ports in the cycle of the write or later is cancelled, and one whose beat was
+  on the ports in an earlier cycle has already swapped. A beam takes part in a
+  solve only if it is adaptive when its window ends (see *Solve and result*), so
+  a beam made adaptive during a solve is first written by the next one.
 * Clearing ADAPTIVE hands the shadow to the host at once. Any result of a solve in
   flight for that beam and any pending automatic swap are discarded
-  (BEAMb_DISCARD). Engine writes to that beam stop from that cycle, so the shadow
-  may be partly written.
+  (BEAMb_DISCARD). Engine writes to that beam stop from that cycle, so an engine
+  write in the cycle of the clear is not made and the shadow may be partly
+  written.
 * A bank stays referenced until the last sample tagged with it has passed stage 8
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
@@ -357,11 +360,13 @@ cycles after reset, while the constraint store is cleared), and COMMIT_BUSY stay
 set until then. A commit that
 is still waiting when the engine becomes idle takes effect then, within 260
 cycles.
-A commit accepted in the cycle of a configuration point is taken by that point. Otherwise it takes effect at the next configuration point,
-which is the start of the constraint load for the next solve. That load starts
-when a window starts and the previous solve, including its bank writes, has ended,
-or when the previous solve ends if the window started earlier. A solve therefore
-uses one committed configuration throughout. When the commit has taken effect,
+Every solve has a configuration point, after which its constraint load starts.
+It is the cycle of its window's start beat, or the cycle in which the previous
+solve ends (see *Solve and result*) if that is later. A commit accepted in or
+before the cycle of the point is taken by that solve, and the load waits for its
+copy. A commit accepted after the point waits for the next point, or for the
+engine to become idle if that comes first. A solve therefore uses one committed
+configuration throughout. When the commit has taken effect,
 COMMIT_BUSY clears, INT_STATUS.BEAMb_COMMIT is set, and the pending copy equals
 the committed one, so a later partial update changes only the fields it writes.
 
@@ -387,19 +392,30 @@ Every solved weight vector meets its constraints within the tolerance
 |c_j^H w - f_j| <= 2^(E - 8) for every j < K, with w the real weight values of
 the 16-bit result.
 
-A solve takes LOADING when its read-out starts, after the window end.
-SWAP_OFFSET is taken when the window-end beat is in stage 2, and a WIN_INTERVAL
-write moves the next window start, which is still counted from the previous start
-beat. Participation is decided by BEAM_CTRL.ADAPTIVE as it stands two cycles after
-the window-end beat was on the ports. Note that c_j^H w = f_j makes the beam's
-response to the constraint vector c_j equal to conj(f_j).
+The settings of a solve are taken at fixed cycles after its window-end beat. If
+that beat is on the lane ports in cycle c:
 
-SOLVE_DONE is set at the end of every solve, also when no beam took part or every
-result was discarded. The cause field of a beam that did not take part reads 0.
+* BEAM_CTRL.ADAPTIVE (participation) and SWAP_OFFSET count as written by
+  accesses taken in cycle c + 1 or earlier. A later write applies from the next
+  window. A beam whose ADAPTIVE is cleared in cycle c + 2 or later takes part and
+  leaves at once, with BEAMb_DISCARD.
+* LOADING counts as written by accesses taken in cycle c + 142 or earlier, where
+  the read-out starts. A later write applies from the next solve.
+
+A WIN_INTERVAL write moves the next window start, which is still counted from the
+previous start beat. Note that c_j^H w = f_j makes the beam's response to the
+constraint vector c_j equal to conj(f_j).
+
+A solve ends in the cycle that SOLVE_CYCLES counts to (below), which is its last
+shadow write, or the end of its write phase if it writes nothing. SOLVE_DONE is
+set at the end of every solve, also when no beam took part or every result was
+discarded. The cause field of a beam that did not take part reads 0.
 SOLVE_STATUS, SOLVE_CYCLES and INT_STATUS.SOLVE_DONE take the values of a solve
 together, no later than 8 cycles after the cycle that SOLVE_CYCLES counts to
 (below). A read taken in those 8 cycles can return the values before or after
-the solve, and a read taken later returns the new ones.
+the solve, and a read taken later returns the new ones. For ENGINE_CTRL.SINGLE
+the solve is in flight up to the cycle before it ends, so a SINGLE taken in the
+cycle in which it ends, or later, starts a window.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
 the ports to the cycle of the last shadow write of that solve. With no beam taking
@@ -456,7 +472,12 @@ Abort
 
 Writing ENGINE_CTRL.ABORT, or clearing RUN, stops the current window and any solve
 within 8 cycles and discards their results and any pending automatic swaps. The
-live banks are not touched. A shadow that the engine had partly written stays
+live banks are not touched. A solve that has ended (see *Solve and result*) in
+the cycle of the abort or earlier is not discarded. SOLVE_STATUS, SOLVE_CYCLES
+and SOLVE_DONE take its values as usual, and only an automatic swap whose swap
+sample's beat is on the lane ports in the cycle of the abort or later is
+discarded. An abort in the cycle of the last shadow write therefore keeps the
+solve and discards its swap. A shadow that the engine had partly written stays
 partly written and is rewritten by the next solve. ABORT_DONE is set when the
 engine is idle. A commit that was waiting then takes effect, whatever the value
 of RUN. After an abort no
@@ -915,6 +936,17 @@ Requests that meet
      - the beam takes part from the next window end
    * - commit while a solve runs
      - waits for the next configuration point, COMMIT_BUSY set
+   * - commit after the start beat of a window, with the engine idle before it
+     - the solve of that window uses the earlier set, and the commit takes effect
+       at the next configuration point or when the engine is idle after the solve
+   * - setting ADAPTIVE in the cycle of an armed swap beat
+     - the arm is cancelled, BEAMb_ARM_CANCEL, no swap
+   * - clearing ADAPTIVE in the cycle of an engine write to that beam
+     - the write is not made
+   * - ADAPTIVE, SWAP_OFFSET or LOADING written just after a window end
+     - counts for that window up to cycle c + 1 (ADAPTIVE, SWAP_OFFSET) or
+       c + 142 (LOADING) after the window-end beat in c, and from the next one
+       after that
    * - pending-configuration write while COMMIT_BUSY
      - refused with PSLVERR
    * - host access to CFG_C or CFG_QW while the clear after reset or a commit
@@ -923,6 +955,11 @@ Requests that meet
        engine's first
    * - abort during a bank write
      - writes stop, no swap, the live bank stays
+   * - abort in or after the cycle in which a solve ends
+     - the solve sets SOLVE_DONE and its status, a swap not yet on the ports is
+       discarded
+   * - SINGLE in the last cycles of a solve
+     - ignored before the cycle in which the solve ends, taken from that cycle on
    * - reset during a solve
      - the whole block returns to its reset state
    * - INT_STATUS clear in the cycle its event fires

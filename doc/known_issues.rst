@@ -132,12 +132,13 @@ Weaknesses
   coverage.
 * The formal proofs of the weight bank, the configuration store and the
   covariance hand-over prove control properties, not data contents.
-* The interface specification leaves some meeting points open, and no test
-  drives them. A write of ADAPTIVE or SWAP_OFFSET taken exactly two cycles after
-  the window-end beat may or may not count for that window (the adaptive checker
-  counts it). The read-out start, at which a solve takes LOADING, has no earliest
-  cycle, so a LOADING write in the 145 cycles after the window-end beat has no
-  defined outcome (the adaptive checker takes LOADING as it stood at the end
-  beat). The outcome is not stated for ADAPTIVE set in the cycle of an armed
-  swap beat, for an abort taken in the cycle of the last shadow write, or for
-  SINGLE written in the cycles in which a solve ends.
+* The interface specification gives the outcome where engine requests meet, but
+  no test drives these of them: a write of ADAPTIVE or SWAP_OFFSET two cycles
+  after the window-end beat, a LOADING write close to the read-out start,
+  ADAPTIVE set in the cycle of an armed swap beat, an abort in the cycle of the
+  last shadow write, SINGLE written in the cycles in which a solve ends, and a
+  commit between the end of a solve and the configuration point that follows it.
+  The adaptive checker differs from the specification in two of them. It counts
+  a write of ADAPTIVE or SWAP_OFFSET taken two cycles after the window-end beat
+  for that window, and it takes LOADING as it stood at the end beat rather than
+  142 cycles later.
