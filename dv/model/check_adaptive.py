@@ -43,6 +43,10 @@ COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
 SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
 EVENT_DELAY = 24  # clocks from a port event to its status bit
+# Settings of a solve, counted in clocks after its window-end beat. Accesses
+# taken up to these cycles count for the window (Solve and result).
+TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
+READOUT_START = 142  # LOADING
 
 # Checks that fail on a listed known issue: reported, not counted as failures
 KNOWN_ISSUES = set()
@@ -72,6 +76,10 @@ TEST_CASES = {
     "adapt_meet_write": "adapt_i1",
     "adapt_meet_commit": "adapt_i3",
     "adapt_meet_engine": "adapt_i1",
+    "adapt_meet_take": "adapt_i3",
+    "adapt_meet_done": "adapt_i1",
+    "adapt_meet_point": "adapt_i3",
+    "adapt_meet_solve_end": "adapt_i3",
 }
 
 REG = scenario.regmap()
@@ -626,7 +634,6 @@ class Checker:
             window.end_cycle = cycle
             window.end_position = position
             window.end_index = index
-            window.loading = self.loading
             window.participants = None
             self.event(REG["AYB_INT_WINDOW_END"], cycle + 2)
             self.window = None
@@ -663,13 +670,17 @@ class Checker:
                                 for s in self.solves if s is not solve and s.number < solve.number)
                 if solve.start_cycle <= cycle and prev_done:
                     self.config_point(solve, cycle)
-            # participation at the window-end pulse
+            # participation and swap offset
             if solve.end_cycle is not None and solve.participants is None and \
-                    cycle == solve.end_cycle + 2:
+                    cycle == solve.end_cycle + TAKE_PART:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
                 solve.end_participants = tuple(solve.participants)
                 solve.swap_offset = self.swap_offset
                 solve.done_cycle = solve.end_cycle + SOLVE_CYCLES[solve.end_participants]
+            # loading at the read-out start
+            if solve.end_cycle is not None and solve.result is None and \
+                    cycle == solve.end_cycle + READOUT_START:
+                solve.loading = self.loading
                 self.compute_solve(solve)
             # last result written
             if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
@@ -683,8 +694,13 @@ class Checker:
         solve.configs = [beam.committed.copy() for beam in self.beams]
 
     def compute_solve(self, solve):
+        """Result of every beam that took part at the window end.
+
+        A beam that has left since then gets no bank and no swap, but its result
+        stays in the solve status.
+        """
         models = [cfg.model() for cfg in solve.configs]
-        parts = [b in solve.participants for b in range(2)]
+        parts = [b in solve.end_participants for b in range(2)]
         if any(parts[b] and models[b] is None for b in range(2)):
             self.check(False, f"solve {solve.number}: committed configuration of a taking-part "
                        f"beam has unwritten RAM words, no expected result")
@@ -703,6 +719,8 @@ class Checker:
             beam.banks[1 - beam.live].load(solve.result.beams[b])
             target = solve.end_position + solve.swap_offset
             ready = solve.end_cycle + LAST_WRITE[solve.end_participants][b]
+            if b == 1 and len(solve.participants) < len(solve.end_participants):
+                ready = solve.done_cycle
             beam.auto = {"solve": solve, "position": target, "ready": ready}
 
     def finish_solve(self, solve, cycle):
@@ -735,7 +753,7 @@ class Checker:
         for cycle in range(log.end + 1):
             if in_reset[cycle]:
                 if not was_reset:
-                    epochs.append(self.close_epoch())
+                    epochs.append(self.close_epoch(cut=True))
                     self.reset_state()
                 was_reset = True
                 continue
@@ -752,8 +770,9 @@ class Checker:
         for epoch in epochs:
             self.check_epoch(epoch)
 
-    def close_epoch(self):
+    def close_epoch(self, cut=False):
         return {
+            "cut": cut,
             "beams": self.beams,
             "beats": self.beats,
             "solves": self.solves,
@@ -778,6 +797,9 @@ class Checker:
                         f"did not end")
             return
         if solve.aborted:
+            return
+        if solve.result is None and epoch["cut"]:
+            self.figure(f"solve {solve.number}: cut by a reset before its read-out")
             return
         if solve.result is None or solve.result == "unknown":
             self.check(solve.result is not None,
