@@ -132,13 +132,6 @@ Weaknesses
   coverage.
 * The formal proofs of the weight bank, the configuration store and the
   covariance hand-over prove control properties, not data contents.
-* The interface specification gives the outcome where engine requests meet, but
-  no test drives these of them: a write of ADAPTIVE or SWAP_OFFSET two cycles
-  after the window-end beat, a LOADING write close to the read-out start,
-  ADAPTIVE set in the cycle of an armed swap beat, an abort in the cycle of the
-  last shadow write, SINGLE written in the cycles in which a solve ends, and a
-  commit between the end of a solve and the configuration point that follows it.
-  The adaptive checker differs from the specification in two of them. It counts
-  a write of ADAPTIVE or SWAP_OFFSET taken two cycles after the window-end beat
-  for that window, and it takes LOADING as it stood at the end beat rather than
-  142 cycles later.
+* Each engine meeting point of the interface specification is driven at its
+  exact cycle and on either side of it, but on seed 1 only, and the points at the
+  end of a solve (SINGLE, abort, commit) only with beam 0 solving alone.

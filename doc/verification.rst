@@ -771,6 +771,32 @@ stimulus only. The streaming tests are checked by the streaming model and the
      - 1
      - SINGLE in the same write as ABORT with the engine idle, SINGLE one access
        later, and SINGLE written again during that window and during its solve
+   * - ``adapt_meet_take``
+     - 1
+     - with the engine stopped, beam 1 made adaptive one cycle before, in and one
+       cycle after the beat of its armed swap. Then RUN at interval 270 with beam
+       0 adaptive, five windows, and requests after each end beat in cycle c,
+       every one with a new value. Beam 1 made adaptive at c + 1 and at c + 2,
+       made manual at c + 2 and at c + 7, SWAP_OFFSET written at c + 2 and at
+       c + 3, LOADING written at c + 142, c + 143 and c + 141
+   * - ``adapt_meet_done``
+     - 1
+     - beam 0 solving alone with a swap offset of 0, five SINGLE windows. SINGLE
+       taken one cycle before the last shadow write and again four cycles later,
+       SINGLE in the cycle of the last write, SINGLE one cycle after it, ABORT one
+       cycle before it and ABORT in it
+   * - ``adapt_meet_point``
+     - 1
+     - RUN at interval 470, so that each window starts 595 cycles after the
+       solve of the window before has ended. Commits with a new K taken one
+       cycle after a solve ends, at a start beat and one cycle after the next
+       start beat, and a pending write while the first and the third wait
+   * - ``adapt_meet_solve_end``
+     - 1
+     - RUN at interval 270, so that each solve end is the configuration point of
+       the next solve. Commits with a new K taken one cycle before a solve ends,
+       in the cycle in which the next one ends and one cycle after the third
+       ends, and a pending write while the last one waits
 
 Model additions
 ~~~~~~~~~~~~~~~
@@ -780,9 +806,20 @@ before:
 
 * An access held through a reset has its first access cycle in the first cycle
   out of reset (both models).
-* SWAP_OFFSET is taken two cycles after the window-end beat, together with the
-  participation of the beams. The adaptive checker took it in the cycle of the
-  end beat, which ``adapt_meet_end`` showed to be wrong.
+* SWAP_OFFSET and the participation of the beams count as written up to the
+  cycle after the window-end beat. The adaptive checker first took SWAP_OFFSET
+  in the cycle of the end beat, which ``adapt_meet_end`` showed to be wrong, and
+  then took both two cycles after the end beat, so a write in that cycle still
+  counted. It now takes them after the accesses of the cycle after the end beat,
+  and a beam whose ADAPTIVE is cleared two cycles after the end beat takes part
+  and leaves with BEAMb_DISCARD.
+* LOADING counts as written up to 142 cycles after the window-end beat, where the
+  read-out starts. The adaptive checker took it at the end beat, and now takes
+  it after the accesses of that cycle. It computes the result of a solve there
+  for every beam that took part, and a beam that has left by then gets no bank
+  and no swap.
+* A solve whose window ended before a reset and whose read-out had not started
+  is reported as cut by the reset, not as a missing result.
 * A late automatic swap is due at the beat in the cycle of the last shadow write,
   and a swap sample whose beat is in that cycle is on time. The adaptive checker
   accepted both one beat later, as the weight bank did before its fix.
@@ -849,6 +886,47 @@ after the clear in the cycle of the last write, and the abort one cycle after
 the last write leaves SOLVE_DONE set and SOLVE_CYCLES at 13,165. In
 ``adapt_meet_commit`` the solve of the window that the commit follows by three
 cycles uses the earlier set. The streaming ``meet_*`` entries were not rerun.
+
+For ``adapt_meet_take``, ``adapt_meet_done``, ``adapt_meet_point`` and
+``adapt_meet_solve_end`` and the checker that follows the specification for
+ADAPTIVE, SWAP_OFFSET and LOADING, we ran ``dv/tb/run_tests.py`` with four jobs on
+every ``adapt_*`` entry and ``int_engine`` (30 runs), and
+``make test-model-adaptive``. All 30 runs pass with no KNOWN check, and
+``make test-model-adaptive`` passes with 20,169 checks. No check of the design
+failed. Each of the four new runs takes 6 to 10 s of simulation in CPU time.
+The streaming entries were not rerun, because only the adaptive checker and the
+adaptive tests changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - result
+   * - ``adapt_meet_take``
+     - ADAPTIVE set one cycle before or in the cycle of the armed swap beat
+       cancels the arm (BEAM1_ARM_CANCEL, no swap), and one cycle after it the
+       swap has been made and nothing is cancelled. Beam 1 made adaptive at c + 1
+       takes part (SOLVE_CYCLES 13,231), and at c + 2 it does not. Made manual at
+       c + 2 or c + 7, it takes part and leaves with BEAM1_DISCARD, and
+       SOLVE_CYCLES reads 13,165. SWAP_OFFSET written at c + 2 or c + 3 moves the
+       swap of the next window only. LOADING written at c + 141 or c + 142 is
+       used by the solve of that window, and at c + 143 it is not
+   * - ``adapt_meet_done``
+     - SINGLE one cycle before the last shadow write is ignored. SINGLE in that
+       cycle or one cycle after it starts a window at the beat of its own cycle.
+       ABORT one cycle before the last write discards the solve (no SOLVE_DONE, no
+       swap, SOLVE_CYCLES unchanged), and ABORT in it keeps the solve
+       (SOLVE_DONE, SOLVE_CYCLES 13,165) and discards its swap
+   * - ``adapt_meet_point``
+     - a commit taken one cycle after a solve ends is used by the next solve,
+       and a pending write 20 cycles before that window's start beat is refused.
+       A commit at a start beat is used by that window's solve, and one a cycle
+       after the next start beat is not
+   * - ``adapt_meet_solve_end``
+     - commits taken one cycle before a solve ends and in the cycle in which it
+       ends are used by the next solve, and one taken a cycle after it is not. A
+       pending write 1,000 cycles after that commit is refused
 
 Covariance estimator unit test
 ------------------------------

@@ -6,6 +6,7 @@
 localparam int MEET_SOLVE_BEAM0 = 13165;  // SOLVE_CYCLES of beam 0 taking part alone
 localparam int MEET_SOLVE_BOTH = 13231;  // SOLVE_CYCLES of both beams taking part
 localparam int MEET_END_BEATS = AYB_SNAP_PERIOD * (AYB_WIN_SNAPS - 1);  // start to end beat
+localparam int MEET_POINT_INTERVAL = 470;  // next start beat 595 cycles after a beam 0 solve
 
 longint meet_ref_cycle = 0;  // a beat cycle and its lane 0 index
 longint unsigned meet_ref_index = 0;
@@ -433,5 +434,220 @@ task automatic test_adapt_meet_engine();
   adapt_wait_solve();
   adapt_collect(2'b01);
   rd_only(AYB_REG_WIN_END_LO);
+  tick(100);
+endtask
+
+// SETTINGS AT THE EDGES OF THEIR WINDOW-END CYCLES
+// Before the engine runs, beam 1 is made adaptive one cycle before, in and one
+// cycle after the beat of its armed swap. Then RUN at interval 270, with
+// requests in and around the last cycle that counts for the window, which is
+// the cycle after the end beat for ADAPTIVE and SWAP_OFFSET and 142 cycles
+// after it for LOADING. Each LOADING and SWAP_OFFSET write carries a new value.
+task automatic test_adapt_meet_take();
+  int offsets[3] = '{-1, 0, 1};
+  longint swap_beat;
+  longint end_cycle;
+  max_cycles = 125000;
+  adapt_setup("adapt_i3", "main", 2'b01, 27000, AYB_WIN_INTERVAL_MIN);
+
+  // arm cancel at the swap beat
+  for (int n = 0; n < 3; n++) begin
+    load_shadow(1, 14, 19, 1'b1);
+    meet_ref_last_beat();
+    swap_beat = cycle + 24;
+    arm(1, meet_index_at(swap_beat));
+    meet_write(swap_beat + offsets[n], beam_addr(1, AYB_BEAM_CTRL), 32'h3);
+    measure($sformatf("beam 1 made adaptive %0d cycles after its armed swap beat", offsets[n]));
+    tick(40);
+    rd_only(beam_addr(1, AYB_BEAM_STATUS));
+    rd_only(AYB_REG_INT_STATUS);
+    adapt_mode(1, 1'b0);
+    wr(AYB_REG_INT_STATUS, 32'h1 << AYB_INT_BEAM1_ARM_CANCEL | 32'h1 << AYB_INT_BEAM1_SWAP);
+  end
+
+  meet_engine_start(1'b1);
+
+  // beam 1 joins at c + 1, LOADING at c + 142 counts
+  end_cycle = meet_end_cycle(0, AYB_WIN_INTERVAL_MIN);
+  meet_write(end_cycle + 1, beam_addr(1, AYB_BEAM_CTRL), 32'h3);
+  meet_write(end_cycle + 142, AYB_REG_LOADING, 32'(2 * adapt_loading));
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+
+  // beam 1 cleared at c + 2 takes part and leaves, LOADING at c + 143 waits
+  end_cycle = meet_end_cycle(1, AYB_WIN_INTERVAL_MIN);
+  meet_write(end_cycle + 2, beam_addr(1, AYB_BEAM_CTRL), 32'h1);
+  meet_write(end_cycle + 143, AYB_REG_LOADING, 32'(4 * adapt_loading));
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+
+  // SWAP_OFFSET at c + 2 waits, LOADING at c + 141 counts
+  end_cycle = meet_end_cycle(2, AYB_WIN_INTERVAL_MIN);
+  meet_write(end_cycle + 2, AYB_REG_SWAP_OFFSET, 32'd28000);
+  meet_write(end_cycle + 141, AYB_REG_LOADING, 32'(3 * adapt_loading));
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+
+  // beam 1 set at c + 2 takes no part
+  end_cycle = meet_end_cycle(3, AYB_WIN_INTERVAL_MIN);
+  meet_write(end_cycle + 2, beam_addr(1, AYB_BEAM_CTRL), 32'h3);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+
+  // SWAP_OFFSET at c + 3 waits, beam 1 cleared at c + 7 leaves
+  end_cycle = meet_end_cycle(4, AYB_WIN_INTERVAL_MIN);
+  meet_write(end_cycle + 3, AYB_REG_SWAP_OFFSET, 32'd26800);
+  meet_write(end_cycle + 7, beam_addr(1, AYB_BEAM_CTRL), 32'h1);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  rd_only(AYB_REG_INT_STATUS);
+  adapt_stop();
+  tick(100);
+endtask
+
+// SINGLE AND ABORT AT THE END OF A SOLVE
+// Beam 0 solves alone with a swap offset of 0, so its swap is late and falls
+// on the beat in the cycle of the last shadow write, where the solve ends.
+// SINGLE taken one cycle before that write is ignored, and one taken in it or
+// one cycle after it starts the next window. An abort one cycle before it
+// discards the solve, and one in it keeps the solve and discards the swap.
+task automatic test_adapt_meet_done();
+  longint last;
+  max_cycles = 170000;
+  adapt_setup("adapt_i1", "main", 2'b01, 0);
+  wr(AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
+  meet_engine_start(1'b0);
+
+  // SINGLE one cycle early, then one access later
+  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  meet_write(last - 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  meet_write(last + 3, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  meet_start = last + 3;
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+
+  // SINGLE in the cycle of the last write
+  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  meet_write(last, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  meet_start = last;
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+
+  // SINGLE one cycle after the last write
+  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  meet_write(last + 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  meet_start = last + 1;
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+
+  // abort one cycle before the last write of the next solve
+  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  meet_write(last - 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT);
+  adapt_wait_int(AYB_INT_ABORT_DONE, "ABORT_DONE", 200);
+  tick(40);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  adapt_read_bank(0, 1'b1);
+
+  // abort in the cycle of the last write
+  meet_engine_start(1'b0);
+  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  meet_write(last, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT);
+  adapt_wait_int(AYB_INT_ABORT_DONE, "ABORT_DONE", 200);
+  tick(40);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  tick(64);
+  adapt_read_bank(0, 1'b1);
+  adapt_read_bank(0, 1'b0);
+  tick(100);
+endtask
+
+// COMMIT BETWEEN A SOLVE END AND THE NEXT START BEAT
+// At interval 470 the next window starts 595 cycles after the solve of beam 0
+// ends, so that start beat is the configuration point of the next solve. A
+// commit taken one cycle after the solve end waits for it while RUN is high,
+// one taken at a start beat is used by that window, and one taken a cycle
+// after a start beat waits for the engine to become idle. A pending write
+// while each commit waits is refused.
+task automatic test_adapt_meet_point();
+  longint start_beat;
+  max_cycles = 135000;
+  adapt_setup("adapt_i3", "main", 2'b01, 0, MEET_POINT_INTERVAL);
+  meet_engine_start(1'b1);
+  adapt_config("k2", 0);
+
+  // one cycle after the end of the first solve
+  start_beat = meet_start + longint'(AYB_SNAP_PERIOD * MEET_POINT_INTERVAL);
+  meet_write(meet_end_cycle(0, MEET_POINT_INTERVAL) + MEET_SOLVE_BEAM0 + 1, beam_addr(
+             0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  meet_write(start_beat - 20, beam_addr(0, AYB_BEAM_CFG_K), 32'h2);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_wait_commit(0);
+  adapt_config("k3", 0);
+
+  // at the start beat of the third window
+  start_beat = meet_start + longint'(AYB_SNAP_PERIOD * 2 * MEET_POINT_INTERVAL);
+  meet_write(start_beat, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_wait_commit(0);
+  adapt_config("k1", 0);
+
+  // one cycle after the start beat of the fourth window
+  start_beat = meet_start + longint'(AYB_SNAP_PERIOD * 3 * MEET_POINT_INTERVAL);
+  meet_write(start_beat + 1, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  meet_write(start_beat + 1000, beam_addr(0, AYB_BEAM_CFG_K), 32'h1);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_stop();
+  adapt_wait_commit(0);
+  rd_only(beam_addr(0, AYB_BEAM_CFG_K));
+  tick(100);
+endtask
+
+// COMMIT AROUND A SOLVE END THAT IS THE CONFIGURATION POINT
+// At interval 270 every window starts before the solve of the one before
+// ends, so that solve end is the configuration point of the next solve. A
+// commit taken one cycle before it or in it is used by the next solve, and
+// one taken a cycle after it waits for the point after.
+task automatic test_adapt_meet_solve_end();
+  longint done;
+  max_cycles = 95000;
+  adapt_setup("adapt_i3", "main", 2'b01, 0, AYB_WIN_INTERVAL_MIN);
+  meet_engine_start(1'b1);
+  adapt_config("k2", 0);
+
+  // one cycle before the first solve ends
+  done = meet_end_cycle(0, AYB_WIN_INTERVAL_MIN) + MEET_SOLVE_BEAM0;
+  meet_write(done - 1, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_wait_commit(0);
+  adapt_config("k3", 0);
+
+  // in the cycle in which the second solve ends
+  done = meet_end_cycle(1, AYB_WIN_INTERVAL_MIN) + MEET_SOLVE_BEAM0;
+  meet_write(done, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_wait_commit(0);
+  adapt_config("k1", 0);
+
+  // one cycle after the third solve ends
+  done = meet_end_cycle(2, AYB_WIN_INTERVAL_MIN) + MEET_SOLVE_BEAM0;
+  meet_write(done + 1, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  meet_write(done + 1000, beam_addr(0, AYB_BEAM_CFG_K), 32'h1);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_wait_solve();
+  adapt_collect(2'b01);
+  adapt_stop();
+  adapt_wait_commit(0);
+  rd_only(beam_addr(0, AYB_BEAM_CFG_K));
   tick(100);
 endtask

@@ -604,6 +604,10 @@ task automatic run_test(string name);
     "adapt_meet_write": test_adapt_meet_write();
     "adapt_meet_commit": test_adapt_meet_commit();
     "adapt_meet_engine": test_adapt_meet_engine();
+    "adapt_meet_take": test_adapt_meet_take();
+    "adapt_meet_done": test_adapt_meet_done();
+    "adapt_meet_point": test_adapt_meet_point();
+    "adapt_meet_solve_end": test_adapt_meet_solve_end();
     default: begin
       bit known;
       run_adaptive_test(name, known);

@@ -81,3 +81,5 @@ TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam
 TB_TESTS += meet_arm:1 meet_arm:2 meet_preset:1 meet_preset:2 meet_reset_hold:1
 TB_TESTS += adapt_meet_end:1 adapt_meet_last:1 adapt_meet_write:1 adapt_meet_commit:1 \
 	adapt_meet_engine:1
+TB_TESTS += adapt_meet_take:1 adapt_meet_done:1 adapt_meet_point:1 \
+	adapt_meet_solve_end:1
