@@ -19,6 +19,7 @@ COPY_MAX = 520  # a commit copy (after a clear) ends this many cycles after the 
 WAITS_MAX = {"shadow": 13, "ram_write": 257, "ram_read": 515}
 COMMIT_WINDOW = 450  # a commit may keep COMMIT_BUSY this long
 COMMIT_COPY_MIN = 250  # an idle commit copies for 257 cycles, so it is still busy this long
+COMMIT_LIMIT = 260  # an idle commit takes effect this many cycles after the request
 
 # REGISTER MAP
 REG_ID = 0x000
@@ -933,7 +934,9 @@ class StreamModel:
             beam.committed = beam.pending.copy()
             beam.commit_cycle = cycle
             beam.commit_idle = True
-            self.status[INT_COMMIT[b]].event(cycle)
+            # The event is the end of the copy, so the bit is open until then.
+            in_clear = cycle < self.release_cycle + RAM_CLEAR
+            self.status[INT_COMMIT[b]].event(cycle + (COPY_MAX if in_clear else COMMIT_LIMIT))
             return 0, False
         ram = offset >= B_CFG_QW
         if ram:
