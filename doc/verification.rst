@@ -69,6 +69,13 @@ if any run fails. One run by hand::
         +verilator+rand+reset+2 +verilator+seed+2
     python3 dv/model/check_stream.py -v build/tb/swap_manual_2.log
 
+``make test-soak``, which is not part of CI, runs every test of ``TB_TESTS``
+whose stimulus depends on the seed (all but ``round_floor``) on ``SOAK_SEEDS``
+seeds from ``SOAK_FIRST`` (20 from 1 by default) through the same runner and
+checks, and fails if any run fails. Each log is checked on its own and deleted
+when it passes, so the cover points are not counted over the set.
+``SOAK_TESTS`` narrows the list.
+
 Port log
 ~~~~~~~~
 

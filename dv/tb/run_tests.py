@@ -56,6 +56,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--run-args", default="", help="extra plusargs, {name} and {seed} expand")
     parser.add_argument("--adapt-dir", default="")
+    parser.add_argument("--check-each", action="store_true",
+                        help="check every streaming log alone as soon as its simulation ends")
+    parser.add_argument("--drop-passed", action="store_true",
+                        help="delete the port log of every run checked alone that passes")
     parser.add_argument("-v", "--verbose", action="store_true")
     parser.add_argument("tests", nargs="+", help="name:seed")
     args = parser.parse_args()
@@ -64,22 +68,30 @@ def main():
     # An adaptive test is checked as soon as its own simulation ends. The
     # streaming checker takes every streaming log at once, so that it can count
     # the test plan's cover points over the whole set, and runs once those
-    # simulations are done.
+    # simulations are done. With --check-each a streaming log is checked alone
+    # as well, so the cover points are no longer counted over the set.
     stream_entries = [entry for entry in args.tests if not entry.startswith("adapt_")]
-    adaptive_entries = [entry for entry in args.tests if entry.startswith("adapt_")]
+    alone_entries = [entry for entry in args.tests if entry.startswith("adapt_")]
+    if args.check_each:
+        alone_entries = stream_entries + alone_entries
+        stream_entries = []
 
     def simulate_and_check(entry):
         run = simulate(args, entry)
-        return run, check("check_adaptive.py", [run[2]], args.verbose)
+        script = "check_adaptive.py" if run[0].startswith("adapt_") else "check_stream.py"
+        result = check(script, [run[2]], args.verbose)
+        if args.drop_passed and result[0] and run[3] is None:
+            os.remove(run[2])
+        return run, result
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         stream_jobs = [pool.submit(simulate, args, entry) for entry in stream_entries]
-        adaptive_jobs = [pool.submit(simulate_and_check, entry) for entry in adaptive_entries]
+        alone_jobs = [pool.submit(simulate_and_check, entry) for entry in alone_entries]
         stream = [job.result() for job in stream_jobs]
         stream_result = check("check_stream.py", [run[2] for run in stream],
                               args.verbose) if stream else None
-        adaptive = [job.result() for job in adaptive_jobs]
-    runs = stream + [run for run, _ in adaptive]
+        alone = [job.result() for job in alone_jobs]
+    runs = stream + [run for run, _ in alone]
 
     failed = set()
     for name, seed, _, error in runs:
@@ -95,7 +107,7 @@ def main():
                 failed.add((name, seed))
         if not ok and not failed:
             failed.add(("check_stream", "-"))
-    for (name, seed, _, _), (ok, text) in adaptive:
+    for (name, seed, _, _), (ok, text) in alone:
         print(text, end="")
         if not ok:
             failed.add((name, seed))

@@ -78,3 +78,21 @@ test-model-adaptive:
 	$(PYTHON) dv/model/test_model_adaptive.py
 
 TB_TESTS += regs_strobe_qw:1 regs_strobe_c:1 reset_solve_both:1 reset_solve_beam1:1 shadow_hold_two:1
+
+# SOAK (outside CI)
+# Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
+# round_floor replays fixed patterns, so a seed changes only its power-up state.
+SOAK_SEEDS ?= 20
+SOAK_FIRST ?= 1
+SOAK_TESTS ?= $(filter-out round_floor,$(sort $(foreach entry,$(TB_TESTS),$(firstword $(subst :, ,$(entry))))))
+SOAK_SEED_LIST = $(shell seq $(SOAK_FIRST) $$(($(SOAK_FIRST) + $(SOAK_SEEDS) - 1)))
+SOAK_BUILD := $(TB_BUILD)/soak
+
+.PHONY: test-soak
+test-soak: $(TB_BIN) $(if $(filter adapt_%,$(SOAK_TESTS)),$(foreach seed,$(SOAK_SEED_LIST),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info))
+	rm -rf $(SOAK_BUILD)
+	mkdir -p $(SOAK_BUILD)
+	set -o pipefail; $(PYTHON) -u dv/tb/run_tests.py --bin $(TB_BIN) --out $(SOAK_BUILD) --jobs $(TB_PAR) \
+		--adapt-dir $(ADAPT_DIR) --check-each --drop-passed \
+		--run-args '+verilator+coverage+file+/dev/null $(TB_RUN_ARGS)' \
+		$(foreach name,$(SOAK_TESTS),$(addprefix $(name):,$(SOAK_SEED_LIST))) | tee $(SOAK_BUILD)/soak.out
