@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import multiprocessing
 import os
 import sys
 import traceback
@@ -13,39 +14,51 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from ayb_model.stream import COVER_POINTS, StreamModel, parse_log  # noqa: E402
 
 
-def check(path, verbose, cover):
+def report(path, verbose):
     log = parse_log(path)
     model = StreamModel(log)
     model.run_log()
-    cover.update(model.cover)
     status = "PASS" if model.failed == 0 and model.passed > 0 else "FAIL"
-    print(f"{status} {log.test} seed {log.seed}: {model.passed} passed, {model.failed} failed")
+    lines = [f"{status} {log.test} seed {log.seed}: {model.passed} passed, {model.failed} failed"]
     if model.passed == 0:
-        print("    nothing was compared")
+        lines.append("    nothing was compared")
     for line in log.measured:
-        print(f"    measured {line}")
+        lines.append(f"    measured {line}")
     if verbose or status == "FAIL":
         for line in model.summary():
-            print(f"    {line}")
+            lines.append(f"    {line}")
     for case in model.cases:
-        print(f"    MISMATCH {case}")
-    return status == "PASS"
+        lines.append(f"    MISMATCH {case}")
+    return status == "PASS", lines, Counter(model.cover)
+
+
+def check(path, verbose):
+    """Return whether the log passed, its report lines and its cover points."""
+    try:
+        return report(path, verbose)
+    except Exception as error:  # any model crash fails the test
+        return False, [traceback.format_exc().rstrip(),
+                       f"FAIL {path}: model crashed ({error})"], Counter()
 
 
 def main():
     parser = argparse.ArgumentParser(description="Check top-level port logs with the streaming model.")
     parser.add_argument("logs", nargs="+")
     parser.add_argument("-v", "--verbose", action="store_true")
+    parser.add_argument("-j", "--jobs", type=int, default=1, help="logs checked in parallel")
     args = parser.parse_args()
+    tasks = [(path, args.verbose) for path in args.logs]
+    if args.jobs > 1:
+        with multiprocessing.Pool(min(args.jobs, len(tasks))) as pool:
+            checked = pool.starmap(check, tasks)
+    else:
+        checked = [check(*task) for task in tasks]
     results = []
     cover = Counter()
-    for path in args.logs:
-        try:
-            results.append(check(path, args.verbose, cover))
-        except Exception as error:  # any model crash fails the test
-            traceback.print_exc()
-            print(f"FAIL {path}: model crashed ({error})")
-            results.append(False)
+    for ok, lines, counts in checked:
+        print("\n".join(lines))
+        results.append(ok)
+        cover.update(counts)
     missed = [name for name in COVER_POINTS if not cover[name]]
     print(f"{sum(results)} tests passed, {len(results) - sum(results)} failed")
     print(f"cover points hit {len(COVER_POINTS) - len(missed)} of {len(COVER_POINTS)}"

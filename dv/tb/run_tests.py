@@ -42,8 +42,9 @@ def simulate(args, entry):
     return name, seed, log, error
 
 
-def check(script, logs, verbose):
-    command = [sys.executable, os.path.join(MODEL, script)] + (["-v"] if verbose else []) + logs
+def check(script, logs, verbose, jobs=1):
+    command = [sys.executable, os.path.join(MODEL, script)] + (["-v"] if verbose else []) \
+        + ([f"--jobs={jobs}"] if jobs > 1 else []) + logs
     result = subprocess.run(command, capture_output=True, text=True, env=CHECK_ENV)
     return result.returncode == 0, result.stdout + result.stderr
 
@@ -89,7 +90,7 @@ def main():
         alone_jobs = [pool.submit(simulate_and_check, entry) for entry in alone_entries]
         stream = [job.result() for job in stream_jobs]
         stream_result = check("check_stream.py", [run[2] for run in stream],
-                              args.verbose) if stream else None
+                              args.verbose, args.jobs) if stream else None
         alone = [job.result() for job in alone_jobs]
     runs = stream + [run for run, _ in alone]
 
