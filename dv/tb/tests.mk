@@ -34,6 +34,17 @@ TB_TESTS += \
 TB_TESTS += regs_map:1 regs_strobe:1 regs_refuse:1 regs_live:1 int_sources:1 int_engine:1 reset_alone:1 reset_solve:1 abort_engine:1
 TB_TESTS += round_floor:1 scale_strobe:1
 
+# second seeds
+TB_TESTS += regs_basic:2 delay_max:2 beam_reconfig:2 saturation:2 shift_release:2 counter_wrap:2 \
+	adaptive_rules:2 scale_strobe:2 shadow_hold_two:2
+TB_TESTS += regs_map:2 regs_strobe:2 regs_refuse:2 regs_live:2 int_sources:2 int_engine:2 \
+	reset_alone:2 reset_solve:2 reset_solve_both:2 reset_solve_beam1:2 abort_engine:2 \
+	regs_strobe_qw:2 regs_strobe_c:2
+TB_TESTS += adapt_sinr3:2 adapt_time:2 adapt_kseq:2 adapt_fallback_qw:2 adapt_dead:2 adapt_full:2 \
+	adapt_swap_last:2 adapt_reset:2 adapt_abort:2 adapt_reconfig:2 adapt_ttd_refuse:2 \
+	adapt_commit_window:2 adapt_commit_rules:2 adapt_preset:2 adapt_arm_cancel:2 \
+	adapt_partial_update:2
+
 # Warnings do not stop this build: make lint holds the RTL to -Wall, and the
 # testbench build leaves them in build.log. The C++ is split into many files so
 # that the compile runs on every core.
