@@ -115,7 +115,9 @@ Weaknesses
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
-* Most top-level tests run on one seed.
+* CI runs each top-level test on two seeds (``random_config`` on four) and
+  ``round_floor``, whose patterns are fixed, on one. Wider seed coverage comes
+  only from ``make test-soak``, which is run by hand outside CI.
 * When a beam leaves adaptive mode during a solve, the adaptive checker times the
   end of that solve from a later SOLVE_CYCLES read, because the specification
   leaves the shortened schedule open. The read itself is only checked against the

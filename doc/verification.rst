@@ -268,7 +268,7 @@ Test list
      - stimulus
      - measured
    * - ``regs_basic``
-     - 1
+     - 1, 2
      - ID, VERSION and reset values of the global, element and beam registers;
        PSLVERR on unmapped addresses and read-only registers; PPROT; PSTRB on CAL,
        a weight and LOADING; PSTRB 0000; partial strobes on command registers;
@@ -281,7 +281,7 @@ Test list
        both beams, random gap rate, then changes of every kind while streaming
      - latency, gap rate
    * - ``delay_max``
-     - 1
+     - 1, 2
      - alignment 63 and TTD 15 from the first beat after reset, with and without
        gaps, then a change of every alignment while streaming
      - latency
@@ -292,12 +292,12 @@ Test list
        cycle earlier, a counter preset skipping an armed index
      - latency, arm timing
    * - ``beam_reconfig``
-     - 1
+     - 1, 2
      - beam 0 streams plant data while beam 1 is disabled, reloaded, armed and
        enabled again six times
      - latency
    * - ``saturation``
-     - 1
+     - 1, 2
      - full-scale interferer with calibration gain near 1.9 on 12 elements, a beam
        with a small final shift; ELEM_SAT, INT_STATUS and irq, their clears
      - latency
@@ -313,17 +313,17 @@ Test list
        in that cycle; reset values afterwards
      - counter read lag
    * - ``shift_release``
-     - 1
+     - 1, 2
      - SHADOW_SCALE written so that it completes 1 to 4 cycles after the swap beat,
        at even and odd swap indices, with the final shift moving far up or down
      - completion cycle and wait states
    * - ``counter_wrap``
-     - 1
+     - 1, 2
      - counter preset to 2^48 - 512, swaps just before and just after the wrap,
        COUNTER_LO and COUNTER_HI read-back
      - counter read lag
    * - ``adaptive_rules``
-     - 1
+     - 1, 2
      - setting ADAPTIVE cancels an arm; shadow writes and arms of an adaptive beam
        refused; ownership returned on clearing ADAPTIVE; commit refused with
        unequal TTD and accepted with equal TTD; ADAPTIVE set after the commit
@@ -338,7 +338,7 @@ Test list
        ELEM_SAT read after each phase and cleared in between
      -
    * - ``scale_strobe``
-     - 1
+     - 1, 2
      - SHADOW_SCALE of a manual beam written one byte at a time (0x3F05 with
        PSTRB 0001, then 0x0A3F with 0010), bits outside the fields, PSTRB 1100
        and 0000; partial strobes on SHADOW_TTD_LO, SHADOW_TTD_HI and three
@@ -399,6 +399,43 @@ the runs with their checks about 2 minutes on a shared machine.
    * - cover points
      - 32 of 32 hit
 
+Soak
+~~~~
+
+We ran ``make test-soak TB_PAR=4`` with seeds 1 to 20 on the 44 tests other than
+``round_floor`` (880 runs, 47 minutes on a shared machine), before the second
+seeds joined ``TB_TESTS``. The streaming tests were then run again with the
+corrected model on seeds 1 to 20 and 21 to 40 (``SOAK_FIRST=21``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - first soak
+     - 877 of 880 pass. ``regs_strobe`` seeds 5, 7 and 15 failed on ``irq``,
+       which the model expected high from 24 cycles after an idle commit of beam
+       0 and which rose 257 cycles after the request, when the commit took
+       effect
+   * - cause
+     - a model fault. The model raised BEAMb_COMMIT at the commit request, while
+       the specification sets it when the commit takes effect, 257 to 260 cycles
+       after an idle request. Only seeds whose random INT_ENABLE sets that bit
+       see it on ``irq``. The model now leaves the bit open until the latest end
+       of the copy, and the three logs pass
+   * - streaming tests again
+     - 520 of 520 pass on seeds 1 to 20, and 520 of 520 on seeds 21 to 40
+   * - design faults
+     - none found
+   * - CI after the second seeds
+     - ``make test`` runs 91 top-level runs, all pass, 32 of 32 cover points.
+       On the 8-core machine, while other jobs held a load of 13 to 15, its
+       wall time went from 122 s to 220 s and 237 s in two runs, and its CPU
+       time (user and system) from 286 s to 481 s. The added 195 CPU seconds
+       are 24 s when spread over 8 free cores, but the growth on a free machine
+       has not been measured
+
 Adaptive tests
 --------------
 
@@ -409,8 +446,7 @@ the runs, one folder for each seed of an adaptive test in ``TB_TESTS``. Seed 1 i
 each case as listed. A later seed keeps the beams, powers and loading, draws new
 noise and tone phases, and moves every interferer by up to 3 degrees in theta and
 6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
-``adapt_sinr1`` and ``adapt_sinr2`` run on seeds 1 and 2, the other adaptive
-tests on seed 1.
+Every adaptive test runs on seeds 1 and 2.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -530,7 +566,7 @@ the number of expectations that held.
      - stimulus and checks
      - measured
    * - ``regs_map``
-     - 1
+     - 1, 2
      - reset value of every register and every word of SHADOW_W, LIVE_W, CFG_QW
        and CFG_C on both beams; ID and VERSION; a read and a write with a random
        PSTRB on every unmapped word below 0x3000 (holes inside the blocks
@@ -538,7 +574,7 @@ the number of expectations that held.
        PSTRB patterns to every read-only register, LIVE_W included
      - unmapped words
    * - ``regs_strobe``
-     - 1
+     - 1, 2
      - all 16 PSTRB patterns, each followed by a read, on every writable global
        register, CAL and ALIGN of all 16 elements, and on both beams every
        register, every SHADOW_W word, three words of CFG_QW and CFG_C and
@@ -546,17 +582,17 @@ the number of expectations that held.
        pattern; ENGINE_CTRL only with patterns that cannot act
      -
    * - ``regs_strobe_qw``
-     - 1
+     - 1, 2
      - all 16 PSTRB patterns, each followed by a read, on every CFG_QW word of
        both beams, the first ones inside the clear after reset; every window
        word read back at the end
      -
    * - ``regs_strobe_c``
-     - 1
+     - 1, 2
      - the same on every CFG_C word of both beams
      -
    * - ``regs_refuse``
-     - 1
+     - 1, 2
      - unprivileged writes (PPROT 000, 010, 100, 110) on every block, command
        registers with values that would act, refused with one wait state;
        WIN_INTERVAL, SWAP_OFFSET and CFG_K out of range directly and after byte
@@ -565,14 +601,14 @@ the number of expectations that held.
        register, both RAM windows and a second commit refused while COMMIT_BUSY
      - polls until COMMIT_BUSY clears
    * - ``regs_live``
-     - 1
+     - 1, 2
      - wait states of CFG_C and CFG_QW right after reset, idle and during a commit
        copy, of register reads and writes (1) and of weight-bank and
        configuration reads (2); LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow
        read back after two manual swaps on each beam; writes to the live bank
      - wait states per case
    * - ``int_sources``
-     - 1
+     - 1, 2
      - each source that needs no engine (lane mismatch, ingest and output
        saturation, swap, late swap, arm cancel, commit) set alone; INT_ENABLE
        gates ``irq`` both ways; clears of the other bits and writes of 0 leave
@@ -580,7 +616,7 @@ the number of expectations that held.
        and BEAM0_OVERFLOW while their events come in every cycle
      -
    * - ``int_engine``
-     - 1
+     - 1, 2
      - beam 0 adaptive and disabled, beam 1 manual under the model; SINGLE
        windows for WINDOW_END (with WIN_END and ``irq``), SOLVE_DONE and
        SOLVE_CYCLES, a swap on time and a late one (SWAP_OFFSET 0), a commit and
@@ -589,7 +625,7 @@ the number of expectations that held.
        cause 1), RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
      - solve cycles, commit timing
    * - ``reset_alone``
-     - 1
+     - 1, 2
      - a reset with no traffic, then three resets in mid-traffic with arms, sticky
        bits and ``irq`` set and an access in flight (register, CFG_QW write in its
        wait states, CFG_C read); after each, a write whose first access cycle is
@@ -597,14 +633,14 @@ the number of expectations that held.
        beat in that cycle, and every register read back
      - first access cycle
    * - ``reset_solve``
-     - 1
+     - 1, 2
      - a reset 2,500 cycles into the solve of a SINGLE window, asserted inside a
        shadow write; the first-cycle write and beat; every register and window
        word at its reset value, and still so after the solve would have ended;
        then a window and solve that end normally
      - first access cycle
    * - ``reset_solve_both``
-     - 1
+     - 1, 2
      - as ``reset_solve`` with both beams adaptive and no beam under the model
        during the window, the reset asserted inside a CFG_C read; after the
        reset both beams stream bank 0 under the model until the old solve and
@@ -613,19 +649,19 @@ the number of expectations that held.
        shift and TTD and non-zero weights, SOLVE_STATUS 0
      - solve cycles after the reset
    * - ``reset_solve_beam1``
-     - 1
+     - 1, 2
      - the same with beam 1 adaptive alone while beam 0 streams under the model;
        beam 0 must not swap in the restart
      - solve cycles after the reset
    * - ``shadow_hold_two``
-     - 1
+     - 1, 2
      - a second swap armed in the cycle in which the first is decided, 1 to 8
        beats after it, and a SHADOW_SCALE write right after the arm, held
        across both swaps or landing in the bank that goes live; the output
        under the model
      - completion cycle and wait states
    * - ``abort_engine``
-     - 1
+     - 1, 2
      - ABORT with RUN kept high in mid-window and with RUN low in mid-solve, a
        commit waiting at each; an access two cycles after the abort with beats on
        the lanes; engine idle, ABORT_DONE, the waiting commit taken; no window

@@ -129,6 +129,8 @@ make lint test elab coverage formal mutants-ci
   register file and covariance hand-over.
 - `make mutants-ci`: the mutant table's rows, each applied to a copy of the RTL
   and run against its test.
+- `make test-soak`: the top-level tests with random stimulus on 20 seeds each
+  (`SOAK_SEEDS`, `SOAK_FIRST`), outside CI.
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
   (`SYNTH_TOP=ayb_<unit>` for one unit), outside CI.
 - `make gate-reset`: after `make synth`, each unit's netlist in turn inside the RTL
