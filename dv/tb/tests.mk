@@ -34,6 +34,17 @@ TB_TESTS += \
 TB_TESTS += regs_map:1 regs_strobe:1 regs_refuse:1 regs_live:1 int_sources:1 int_engine:1 reset_alone:1 reset_solve:1 abort_engine:1
 TB_TESTS += round_floor:1 scale_strobe:1
 
+# second seeds
+TB_TESTS += regs_basic:2 delay_max:2 beam_reconfig:2 saturation:2 shift_release:2 counter_wrap:2 \
+	adaptive_rules:2 scale_strobe:2 shadow_hold_two:2
+TB_TESTS += regs_map:2 regs_strobe:2 regs_refuse:2 regs_live:2 int_sources:2 int_engine:2 \
+	reset_alone:2 reset_solve:2 reset_solve_both:2 reset_solve_beam1:2 abort_engine:2 \
+	regs_strobe_qw:2 regs_strobe_c:2
+TB_TESTS += adapt_sinr3:2 adapt_time:2 adapt_kseq:2 adapt_fallback_qw:2 adapt_dead:2 adapt_full:2 \
+	adapt_swap_last:2 adapt_reset:2 adapt_abort:2 adapt_reconfig:2 adapt_ttd_refuse:2 \
+	adapt_commit_window:2 adapt_commit_rules:2 adapt_preset:2 adapt_arm_cancel:2 \
+	adapt_partial_update:2
+
 # Warnings do not stop this build: make lint holds the RTL to -Wall, and the
 # testbench build leaves them in build.log. The C++ is split into many files so
 # that the compile runs on every core.
@@ -83,3 +94,21 @@ TB_TESTS += adapt_meet_end:1 adapt_meet_last:1 adapt_meet_write:1 adapt_meet_com
 	adapt_meet_engine:1
 TB_TESTS += adapt_meet_take:1 adapt_meet_done:1 adapt_meet_point:1 \
 	adapt_meet_solve_end:1
+
+# SOAK (outside CI)
+# Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
+# round_floor replays fixed patterns, so a seed changes only its power-up state.
+SOAK_SEEDS ?= 20
+SOAK_FIRST ?= 1
+SOAK_TESTS ?= $(filter-out round_floor,$(sort $(foreach entry,$(TB_TESTS),$(firstword $(subst :, ,$(entry))))))
+SOAK_SEED_LIST = $(shell seq $(SOAK_FIRST) $$(($(SOAK_FIRST) + $(SOAK_SEEDS) - 1)))
+SOAK_BUILD := $(TB_BUILD)/soak
+
+.PHONY: test-soak
+test-soak: $(TB_BIN) $(if $(filter adapt_%,$(SOAK_TESTS)),$(foreach seed,$(SOAK_SEED_LIST),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info))
+	rm -rf $(SOAK_BUILD)
+	mkdir -p $(SOAK_BUILD)
+	set -o pipefail; $(PYTHON) -u dv/tb/run_tests.py --bin $(TB_BIN) --out $(SOAK_BUILD) --jobs $(TB_PAR) \
+		--adapt-dir $(ADAPT_DIR) --check-each --drop-passed \
+		--run-args '+verilator+coverage+file+/dev/null $(TB_RUN_ARGS)' \
+		$(foreach name,$(SOAK_TESTS),$(addprefix $(name):,$(SOAK_SEED_LIST))) | tee $(SOAK_BUILD)/soak.out
