@@ -117,4 +117,9 @@ export HOLD_SLACK_MARGIN = 25
 ifeq ($(SYNTH_TOP),ayb_cmb_lane)
   export HOLD_SLACK_MARGIN = 15
 endif
+# The clock tree stage repairs timing in syn/pnr_hold.tcl, with a hold buffer
+# budget of up to the cell count instead of the flow's fifth of it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+export HOLD_BUFFER_PERCENT = 100
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
