@@ -112,11 +112,6 @@ export TNS_END_PERCENT = 100
 # Hold is repaired with a margin because extraction after routing can move a
 # path that just met hold at the fast corner by a few picoseconds.
 export HOLD_SLACK_MARGIN = 25
-# The reduced combiner lane reached the flow's hold buffer limit at +19 ps, short
-# of the 25 ps margin, so its clock tree stage stopped. It is repaired to 15 ps.
-ifeq ($(SYNTH_TOP),ayb_cmb_lane)
-  export HOLD_SLACK_MARGIN = 15
-endif
 # The clock tree stage repairs timing in syn/pnr_hold.tcl, with a hold buffer
 # budget of up to the cell count instead of the flow's fifth of it.
 export SKIP_CTS_REPAIR_TIMING = 1
