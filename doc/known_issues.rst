@@ -9,7 +9,36 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-No failing check is listed at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - issue
+     - reason
+   * - clear-at-last-write
+     - A clear of ADAPTIVE taken in the cycle of the beam's last shadow write
+       does not stop that write. With beam 0 solving alone, SOLVE_CYCLES still
+       reads 13,165 after the clear, where the specification stops the writes
+       from the cycle of the clear, so that the value counts to an earlier write
+       (``adapt_meet_last``, seed 1, clear taken in cycle 31,350). The result is
+       discarded and no swap follows, as specified. The adaptive checker prints
+       the read as KNOWN.
+   * - abort-after-last-write
+     - An abort taken one cycle after the last shadow write of a solve leaves
+       INT_STATUS.SOLVE_DONE clear, although the solve has written its last
+       result and its swap has taken effect (``adapt_meet_last``, seed 1, abort
+       taken in cycle 91,144). The adaptive checker drops the SOLVE_DONE of a
+       solve that an abort follows within 8 cycles of its last write and prints
+       the case as KNOWN.
+   * - commit-after-start
+     - A commit taken 3 cycles after the start beat of a SINGLE window, with the
+       engine idle before the window, is used by that window's solve. The
+       specification puts the configuration point at the window start, so the
+       commit should wait until the engine is idle after the solve
+       (``adapt_meet_commit``, seed 1). A commit 2,000 cycles after a start waits
+       as specified (``adapt_commit_rules``). The adaptive checker takes a commit
+       up to 8 cycles after a window start into that window's solve and prints
+       it as KNOWN.
 
 Missed or unmeasured targets
 ----------------------------
@@ -120,11 +149,11 @@ Weaknesses
   end of that solve from a later SOLVE_CYCLES read, because the specification
   leaves the shortened schedule open. The read itself is only checked against the
   values of the two sets of beams.
-* The adaptive checker accepts a late automatic swap at lane 0 of any beat from
-  300 clocks before to one clock after the last shadow write of the solve,
-  because the port log does not show the last write of each beam. The exact
-  beat is checked by the weight bank's formal proof and by its SVA mirror, which
-  is bound in every top-level run.
+* The interface specification gives the last shadow write of a whole solve, not
+  of each beam. With both beams taking part, the adaptive checker times beam 0's
+  last write at 13,165 clocks from the order of the bank writes in *Weight
+  solver*, and checks beam 0's automatic swap against that. The weight bank's
+  formal proof and its SVA mirror check the swap against the write itself.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
@@ -132,3 +161,12 @@ Weaknesses
   coverage.
 * The formal proofs of the weight bank, the configuration store and the
   covariance hand-over prove control properties, not data contents.
+* The interface specification leaves some meeting points open, and no test
+  drives them. A write of ADAPTIVE or SWAP_OFFSET taken exactly two cycles after
+  the window-end beat may or may not count for that window (the adaptive checker
+  counts it). The read-out start, at which a solve takes LOADING, has no earliest
+  cycle, so a LOADING write in the 145 cycles after the window-end beat has no
+  defined outcome (the adaptive checker takes LOADING as it stood at the end
+  beat). The outcome is not stated for ADAPTIVE set in the cycle of an armed
+  swap beat, for an abort taken in the cycle of the last shadow write, or for
+  SINGLE written in the cycles in which a solve ends.

@@ -410,6 +410,8 @@ data, solves it with the bit-accurate solver model (``solver.py``, written from
 Cholesky solve (``lcmv.py``), and checks:
 
 * live weights, scale and TTD read back over APB, bit-exact against the model,
+* the beat of every automatic swap, on time or late, with no tolerance (see
+  below),
 * every output sample of both beams against the banks that the expected swaps
   make live,
 * the output SINR on the steered taps within 0.5 dB of the double-precision LCMV
@@ -426,6 +428,15 @@ before or after the solve, and a later read must return the new ones. The same
 holds for a clear of SOLVE_DONE in those cycles. When a beam leaves during a
 solve, the end is taken from the SOLVE_CYCLES read after it, and that read is
 only checked against the range between the two sets' values.
+
+The ``tuser`` bank bits must show every automatic swap exactly where *Automatic
+swaps* puts it, which depends on the cycle of the beam's last shadow write. With
+one beam taking part, that write is the window-end beat plus the set's
+SOLVE_CYCLES. With both, beam 1's last write ends the solve, and beam 0's is
+taken at 13,165 clocks as when it takes part alone, because *Weight solver*
+(section Schedule) writes beam 0's result first. The interface specification
+itself gives only the last write of the whole solve. If beam 0 leaves a solve,
+beam 1's last write is taken from the SOLVE_CYCLES read after it.
 
 Misses are printed as a list. A check that fails on an issue listed in *Known
 issues* prints ``KNOWN`` with the issue's name and does not fail the run. ``make test-model-adaptive`` checks the
@@ -448,7 +459,9 @@ because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
        end plus 28,800 samples, two windows at interval 270 in ``adapt_sinr3``
    * - ``adapt_kseq``
      - first solve after reset with K = 1 and 3, then K = 4, then K = 1, 2 and 3
-       with stale columns left in the constraint store
+       with stale columns left in the constraint store; swap offsets that put the
+       target on each beam's last shadow write and one beat before it, at even
+       and odd positions
    * - ``adapt_time``
      - K = 4 on both beams, swap offset 0, adaptation time and SOLVE_CYCLES
    * - ``adapt_fallback_qw``
@@ -507,7 +520,7 @@ itself, each against a number from the specification:
   from the first valid beat in the cycle of the SINGLE write;
 * SOLVE_DONE comes within 14,400 clocks after the window end, so an automatic swap
   28,800 samples after a gap-free window end is on time, and SOLVE_CYCLES equals
-  the specified value for beam 0 taking part alone;
+  the specified value for beam 0 taking part alone and for no beam;
 * an idle commit ends within 260 cycles, and a commit that waited ends after an
   abort or at the next window start at the latest.
 
@@ -579,7 +592,10 @@ the number of expectations that held.
        SOLVE_CYCLES, a swap on time and a late one (SWAP_OFFSET 0), a commit and
        pending writes during a window, DISCARD by clearing ADAPTIVE in mid-solve,
        a zero constraint (BEAM0_FAULT, cause 2), zero data (SOLVE_FAULT at pivot 0,
-       cause 1), RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
+       cause 1), zero data with no beam taking part (SOLVE_FAULT with ``irq``,
+       SOLVE_STATUS with NONFINITE and pivot 0, both causes 0, SOLVE_CYCLES
+       13,106, no beam interrupt),
+       RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
      - solve cycles, commit timing
    * - ``reset_alone``
      - 1
@@ -689,6 +705,140 @@ tests above and the strobe, reset and hold tests added to the list.
        cycles after the window end when RUN was set in the read-out
    * - cover points
      - 32 of 32 over the streaming and register runs
+
+Requests that meet
+------------------
+
+These tests place two requests on one address or resource in the same cycle, or
+one cycle apart, at the points that the table "Requests that meet" and the
+sections it refers to in the *Ayacucho-ABF interface specification* fix. The
+tasks are in ``dv/tb/ayb_tb_meet.svh``. Each access is set up in the cycle before
+the one in which the block must take it, and the testbench computes that cycle
+from the start beat of the window and the specified SOLVE_CYCLES, because the
+streams of these tests have no gaps unless a test makes one. The tests drive
+stimulus only. The streaming tests are checked by the streaming model and the
+``adapt_*`` tests by the adaptive checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``meet_arm``
+     - 1, 2
+     - arms taken in cycle t with the index of lane 0 or lane 1 of the beats in
+       t - 1, t and t + 1, on a random beam; again with no beat in cycle t, so
+       that the next beat is the first one the arm sees
+   * - ``meet_preset``
+     - 1, 2
+     - counter presets taken in the cycle whose beat carries, or would carry, an
+       armed index: onto the index at lane 0 and at lane 1, past it, back from
+       it, in a cycle without a beat, and one cycle after the beat that carried it
+   * - ``meet_reset_hold``
+     - 1
+     - five accesses whose PSEL and PENABLE stay high while reset is asserted and
+       released (a BEAM_CTRL write, an arm, a COUNTER_LO read, a shadow write with
+       reset asserted in the setup phase, a CFG_C read held by the clear), with
+       beats on the lanes throughout
+   * - ``adapt_meet_end``
+     - 1
+     - RUN at interval 270 with beam 0 adaptive. SWAP_OFFSET written one cycle
+       after the window-end beat, with the value that puts the swap sample's beat
+       in the cycle of the last shadow write. Beam 1 made adaptive five cycles
+       after the end beat, LOADING written 150 cycles after it. SWAP_OFFSET
+       written five cycles after the next end beat, beam 1 made manual one cycle
+       after the third
+   * - ``adapt_meet_last``
+     - 1
+     - beam 0 solving alone with a swap offset of 0. ADAPTIVE cleared in the
+       cycle of the last shadow write and one cycle after it, ABORT one cycle
+       after it and nine cycles before it, one SINGLE window each
+   * - ``adapt_meet_write``
+     - 1
+     - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
+       write of the solve. The host rewrites beam 1's whole shadow at once, scale
+       and TTD first and the weights from the last one down, while the engine
+       would still be writing it, and swaps it by hand. A counter preset is
+       then taken in the cycle of the beat that carries beam 0's automatic swap
+   * - ``adapt_meet_commit``
+     - 1
+     - a commit taken with the engine idle, three cycles before a SINGLE window
+       start, then a commit taken three cycles after the next start, and a third
+       window that uses the second commit
+   * - ``adapt_meet_engine``
+     - 1
+     - SINGLE in the same write as ABORT with the engine idle, SINGLE one access
+       later, and SINGLE written again during that window and during its solve
+
+Model additions
+~~~~~~~~~~~~~~~
+
+The models follow these rules of the specification, which no test had reached
+before:
+
+* An access held through a reset has its first access cycle in the first cycle
+  out of reset (both models).
+* SWAP_OFFSET is taken two cycles after the window-end beat, together with the
+  participation of the beams. The adaptive checker took it in the cycle of the
+  end beat, which ``adapt_meet_end`` showed to be wrong.
+* A late automatic swap is due at the beat in the cycle of the last shadow write,
+  and a swap sample whose beat is in that cycle is on time. The adaptive checker
+  accepted both one beat later, as the weight bank did before its fix.
+* The adaptive checker now also expects the SWAP and LATE interrupts of every swap
+  that it places, manual or automatic.
+* A clear of ADAPTIVE taken in the cycle of the beam's last shadow write stops
+  that write. If no beam stays, SOLVE_CYCLES then counts to an earlier cycle.
+* The configuration point of a window start is the cycle of its start beat. The
+  adaptive checker placed it one cycle later.
+
+The three failing checks found here are listed in *Known issues*
+(``clear-at-last-write``, ``abort-after-last-write`` and ``commit-after-start``).
+Under each, the adaptive checker follows the design and prints the case as
+KNOWN.
+
+Results
+~~~~~~~
+
+We ran ``make test-top TB_PAR=4 TB_JOBS=4`` with the new entries, 63 runs. The
+ten new runs take about 31 s of simulation and 24 s of model checks in CPU time
+on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - 63 of 63 pass, 32 of 32 cover points hit
+   * - streaming and reset tests
+     - ``meet_arm``, ``meet_preset`` and ``meet_reset_hold`` pass. Every arm
+       and preset swapped at the lane and beat that the model predicted, on time
+       or late. A write held through reset completes one cycle after the first
+       cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
+       258 cycles after it
+   * - adaptive tests
+     - the five ``adapt_meet_*`` tests pass, two of them with KNOWN checks. A SWAP_OFFSET
+       written one cycle after the end beat applies to that window. Beam 1 made
+       adaptive five cycles after the end beat takes no part, and made manual one
+       cycle after it takes no part. The engine writes no word of a shadow that
+       the host took back 16 cycles before the last write, and a counter preset
+       at the beat of an automatic swap leaves the swap in place. SINGLE with ABORT
+       starts no window, and a SINGLE during a window or its solve changes
+       nothing
+   * - late swaps
+     - every late automatic swap of every adaptive run is on the beat in the
+       cycle of the last shadow write, and a swap sample whose beat is in that
+       cycle swaps on time with LATE clear. Before the weight bank's fix on main
+       the same runs showed every late swap one beat later
+   * - KNOWN checks
+     - a clear of ADAPTIVE in the cycle of the last write leaves SOLVE_CYCLES at
+       13,165 (``clear-at-last-write``), an abort one cycle after the last write
+       leaves SOLVE_DONE clear (``abort-after-last-write``), and the commit three
+       cycles after a window start is used by that window's solve
+       (``commit-after-start``)
 
 Covariance estimator unit test
 ------------------------------
