@@ -4,7 +4,8 @@
 # size is set with the module's parameters, for example PNR_PARAMS="NUM_ELEM=1".
 PNR_TOP ?= ayb_regs
 PNR_PARAMS ?=
-PNR_TAG := $(PNR_TOP)$(subst =,,$(foreach param,$(PNR_PARAMS),_$(param)))
+PNR_SPACE := $(subst ,, )
+PNR_TAG := $(PNR_TOP)$(subst $(PNR_SPACE),,$(subst =,,$(foreach param,$(PNR_PARAMS),_$(param))))
 PNR_ROOT := $(abspath $(BUILD))/pnr
 PNR_WORK := $(PNR_ROOT)/$(PNR_TAG)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
