@@ -99,6 +99,10 @@ endif
 ifeq ($(SYNTH_TOP),ayb_cov)
   export CORE_UTILIZATION = 25
 endif
+# The first adder tree level has 6,401 ports on 4,008 um2 of cells, so its pins need about 900 um of die edge.
+ifeq ($(SYNTH_TOP),ayb_cmb_add_level)
+  export CORE_UTILIZATION = 8
+endif
 # A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
 # only by zero leaves fold away. Kept as their own modules, they are mapped at
 # full size whatever NUM_DOF is.
