@@ -99,6 +99,10 @@ endif
 ifeq ($(SYNTH_TOP),ayb_cov)
   export CORE_UTILIZATION = 25
 endif
+# The first adder tree level has 6,401 ports on 4,008 um2 of cells, so its pins need about 900 um of die edge.
+ifeq ($(SYNTH_TOP),ayb_cmb_add_level)
+  export CORE_UTILIZATION = 8
+endif
 # A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
 # only by zero leaves fold away. Kept as their own modules, they are mapped at
 # full size whatever NUM_DOF is.
@@ -112,9 +116,9 @@ export TNS_END_PERCENT = 100
 # Hold is repaired with a margin because extraction after routing can move a
 # path that just met hold at the fast corner by a few picoseconds.
 export HOLD_SLACK_MARGIN = 25
-# The reduced combiner lane reached the flow's hold buffer limit at +19 ps, short
-# of the 25 ps margin, so its clock tree stage stopped. It is repaired to 15 ps.
-ifeq ($(SYNTH_TOP),ayb_cmb_lane)
-  export HOLD_SLACK_MARGIN = 15
-endif
+# The clock tree stage repairs timing in syn/pnr_hold.tcl, with a hold buffer
+# budget of up to the cell count instead of the flow's fifth of it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+export HOLD_BUFFER_PERCENT = 100
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
