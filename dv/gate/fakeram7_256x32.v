@@ -5,20 +5,20 @@ module fakeram7_256x32 (
     input  wire        we_in,
     input  wire [ 7:0] addr_in,
     input  wire [31:0] wd_in,
-    output reg  [31:0] rd_out
+    output wire [31:0] rd_out
 );
 
-  reg [31:0] mem[0:255];
-
-  // Same behaviour as the RTL model: a write cycle leaves the read data unchanged
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  ayb_ram_sp_model #(
+      .DEPTH (256),
+      .ADDR_W(8),
+      .DATA_W(32)
+  ) u_model (
+      .clk  (clk),
+      .ce   (ce_in),
+      .we   (we_in),
+      .addr (addr_in),
+      .wdata(wd_in),
+      .rdata(rd_out)
+  );
 
 endmodule

@@ -5,20 +5,20 @@ module fakeram7_64x256 (
     input  wire         we_in,
     input  wire [  5:0] addr_in,
     input  wire [255:0] wd_in,
-    output reg  [255:0] rd_out
+    output wire [255:0] rd_out
 );
 
-  reg [255:0] mem[0:63];
-
-  // Same behaviour as the RTL model: a write cycle leaves the read data unchanged
-  always @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  ayb_ram_sp_model #(
+      .DEPTH (64),
+      .ADDR_W(6),
+      .DATA_W(256)
+  ) u_model (
+      .clk  (clk),
+      .ce   (ce_in),
+      .we   (we_in),
+      .addr (addr_in),
+      .wdata(wd_in),
+      .rdata(rd_out)
+  );
 
 endmodule

@@ -39,3 +39,60 @@ gate-reset-%:
 	@grep -E '^(PASS|FAIL)' $(GATE_BUILD)/reset_$*.log | head -12
 	@grep -q '^PASS' $(GATE_BUILD)/reset_$*.log
 	@! grep -q '^FAIL' $(GATE_BUILD)/reset_$*.log
+
+# TOP-LEVEL TESTS WITH ONE UNIT AS NETLIST
+# Yosys replaces every cell of the netlist by the function of its Liberty model
+# and flattens it. The platform's Verilog cell models are not used here, because
+# in Verilator 5.052 their flops, built from user-defined primitives, update
+# without the nonblocking delay, so two of them in a row pass data in one clock.
+# Checkers bound into the unit or its sub-modules look at nets that synthesis
+# renames or removes, so their binds are dropped from that build. The checkers
+# bound to ayb_top stay.
+GATE_JOBS ?= 2
+GATE_BUILD_TIMEOUT ?= 2700
+GATE_TIMEOUT ?= 7200
+GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz)
+GATE_VFLAGS = $(subst -j $(TB_JOBS) ,-j $(GATE_JOBS) ,$(TB_VFLAGS))
+GATE_TEST_UNITS := ayb_regs ayb_presteer ayb_wbank ayb_ingest ayb_cov ayb_solver ayb_combiner
+
+GATE_TEST.ayb_regs := regs_strobe:1
+GATE_TEST.ayb_presteer := random_config:1
+GATE_TEST.ayb_wbank := swap_manual:1
+GATE_TEST.ayb_ingest := random_config:1
+GATE_TEST.ayb_cov := adapt_sinr1:1
+GATE_TEST.ayb_solver := adapt_sinr1:1
+GATE_TEST.ayb_combiner := random_config:1
+gate_unbound = $(filter-out ayb_cmb_prod,$(basename $(notdir $(wildcard rtl/$(1:ayb_%=%)/*.v))))
+
+.PHONY: gate-test
+gate-test: $(addprefix gate-test-,$(GATE_TEST_UNITS))
+
+gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
+	rm -rf $(GATE_BUILD)/$* && mkdir -p $(GATE_BUILD)/$*/checkers
+	STITCH_ABSTRACTS="ayb_cmb_prod ayb_cmb_lane ayb_solver_colbuf $(SYNTH_UNITS)" \
+	  syn/stitch.sh $(GATE_BUILD)/$*/$*.v $* \
+	  $(foreach part,$(call gate_parts,$*),$(call gate_netlist,$(part)))
+	TMPDIR=/tmp /usr/bin/time -v -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
+	  -p "read_liberty -ignore_miss_func $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
+	  hierarchy -top $*; flatten; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
+	  write_verilog -noattr $(GATE_BUILD)/$*/$*.flat.v"
+	for checker in $(TB_CHECKERS); do \
+	  awk -v unbound="$(call gate_unbound,$*)" \
+	    'BEGIN { n = split(unbound, names, " "); for (i = 1; i <= n; i++) drop[names[i]] = 1 } \
+	     /^bind / { skip = ($$2 in drop); if (skip) print FILENAME ": " $$2 " " $$3 > "/dev/stderr" } \
+	     !skip { print } \
+	     skip && /^\);/ { skip = 0 }' $$checker > $(GATE_BUILD)/$*/checkers/$$(basename $$checker); \
+	done 2> $(GATE_BUILD)/$*/dropped_binds.txt
+	set -o pipefail; /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
+	  timeout $(GATE_BUILD_TIMEOUT) verilator $(GATE_VFLAGS) --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
+	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.flat.v $(GATE_MACROS) \
+	  dv/tb/ayb_tb_pkg.sv $(addprefix $(GATE_BUILD)/$*/checkers/,$(notdir $(TB_CHECKERS))) \
+	  dv/tb/ayb_tb.sv > $(GATE_BUILD)/$*/build.log 2>&1 \
+	  || { tail -20 $(GATE_BUILD)/$*/build.log; \
+	  echo "FAIL: build of $* failed or ran past $(GATE_BUILD_TIMEOUT) s"; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/build.time
+	$(PYTHON) -u dv/tb/run_tests.py --bin $(GATE_BUILD)/$*/obj/ayb_tb --out $(GATE_BUILD)/$* \
+	  --jobs 1 --timeout $(GATE_TIMEOUT) --adapt-dir $(ADAPT_DIR) -v $(GATE_TEST.$*)
