@@ -45,17 +45,20 @@ gate-reset-%:
 # and flattens it. The platform's Verilog cell models are not used here, because
 # in Verilator 5.052 their flops, built from user-defined primitives, update
 # without the nonblocking delay, so two of them in a row pass data in one clock.
+# Verilator's data-flow pass is left off and its C++ is compiled after it exits,
+# to keep the peak memory of a netlist build down.
 # Checkers bound into the unit or its sub-modules look at nets that synthesis
 # renames or removes, so their binds are dropped from that build. The checkers
 # bound to ayb_top stay.
 GATE_JOBS ?= 2
 GATE_BUILD_TIMEOUT ?= 2700
+GATE_MEMORY_GB ?= 10
 GATE_TIMEOUT ?= 7200
 GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz)
-GATE_VFLAGS = $(subst -j $(TB_JOBS) ,-j $(GATE_JOBS) ,$(TB_VFLAGS))
+GATE_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -j $(TB_JOBS) ,-j $(GATE_JOBS) ,$(TB_VFLAGS)))
 GATE_TEST_UNITS := ayb_regs ayb_presteer ayb_wbank ayb_ingest ayb_cov ayb_solver ayb_combiner
 
 GATE_TEST.ayb_regs := regs_strobe:1
@@ -75,7 +78,8 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	STITCH_ABSTRACTS="ayb_cmb_prod ayb_cmb_lane ayb_solver_colbuf $(SYNTH_UNITS)" \
 	  syn/stitch.sh $(GATE_BUILD)/$*/$*.v $* \
 	  $(foreach part,$(call gate_parts,$*),$(call gate_netlist,$(part)))
-	TMPDIR=/tmp /usr/bin/time -v -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
+	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); TMPDIR=/tmp /usr/bin/time -v \
+	  -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
 	  -p "read_liberty -ignore_miss_func $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
 	  hierarchy -top $*; flatten; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
 	  write_verilog -noattr $(GATE_BUILD)/$*/$*.flat.v"
@@ -86,13 +90,16 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	     !skip { print } \
 	     skip && /^\);/ { skip = 0 }' $$checker > $(GATE_BUILD)/$*/checkers/$$(basename $$checker); \
 	done 2> $(GATE_BUILD)/$*/dropped_binds.txt
-	set -o pipefail; /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
-	  timeout $(GATE_BUILD_TIMEOUT) verilator $(GATE_VFLAGS) --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
+	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
+	  timeout $(GATE_BUILD_TIMEOUT) sh -c 'verilator $(GATE_VFLAGS) -fno-dfg \
+	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
 	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.flat.v $(GATE_MACROS) \
 	  dv/tb/ayb_tb_pkg.sv $(addprefix $(GATE_BUILD)/$*/checkers/,$(notdir $(TB_CHECKERS))) \
-	  dv/tb/ayb_tb.sv > $(GATE_BUILD)/$*/build.log 2>&1 \
+	  dv/tb/ayb_tb.sv && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
+	  OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2' > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; \
-	  echo "FAIL: build of $* failed or ran past $(GATE_BUILD_TIMEOUT) s"; exit 1; }
+	  echo "FAIL: build of $* failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
+	  exit 1; }
 	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/build.time
 	$(PYTHON) -u dv/tb/run_tests.py --bin $(GATE_BUILD)/$*/obj/ayb_tb --out $(GATE_BUILD)/$* \
 	  --jobs 1 --timeout $(GATE_TIMEOUT) --adapt-dir $(ADAPT_DIR) -v $(GATE_TEST.$*)
