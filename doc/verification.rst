@@ -738,3 +738,81 @@ whose read-out completed.
    * - last pair
      - last write-back 140 to 141 cycles after the window-end beat in all 12,
        against 144
+
+Gate-level tests
+----------------
+
+The whole block is 7.4 million cells after synthesis, far more than the
+simulator can hold, so we test the netlist one unit at a time. ``make
+gate-test-<unit>`` puts the synthesized netlist of one unit into the top-level
+testbench, with the rest of the block in RTL, and runs one test with the same
+checks as ``make test-top``. ``make gate-test`` does every unit. The targets run
+outside CI, after ``make synth`` (or ``make synth SYNTH_TOP=<unit>``) has written
+the netlists.
+
+Each build goes through these steps in its own folder ``$(BUILD)/gate/<unit>``:
+
+* ``syn/stitch.sh`` joins the netlists of the unit's parts. The combiner takes
+  its own netlist and the lane netlist (``ayb_cmb_lane``), with its 256 tap
+  products (``ayb_cmb_prod``) in RTL, because 256 product netlists (3.9 million
+  cells) do not fit. The solver takes its own netlist and that of its column
+  buffers.
+* Yosys reads the ASAP7 Liberty files (RVT, typical corner), replaces every
+  cell by the function that its Liberty model gives, and flattens the unit. The
+  RAM macros are the behavioural models in ``dv/gate``, which use the RTL's own
+  RAM models.
+* Verilator builds the testbench from that netlist, the RTL of the other units
+  and the checkers, under a memory cap (``GATE_MEMORY_GB``, 10 GB) and a time
+  limit of 45 minutes.
+* ``dv/tb/run_tests.py`` runs the unit's test and checks its log with the
+  model.
+
+A target fails on a missing netlist, a Yosys or Verilator error, a build past
+its memory cap or time limit, a simulation error or time-out (2 hours) and any
+model mismatch. ``build.time`` and ``flatten.time`` in the unit's folder hold the
+time and peak memory of the two build steps.
+
+We do not use the platform's Verilog cell models in Verilator. Their flops are
+built from user-defined primitives, and in Verilator 5.052 a primitive's output
+changes at once on the clock edge, so two such flops in a row pass data in one
+clock. With those models the weight-bank netlist failed ``swap_manual`` on
+``a_bvalid_needs_beat``, and the same netlist passes with the Liberty functions.
+``make gate-reset`` runs in Icarus Verilog and still uses the platform models.
+
+Checkers bound inside the unit look at nets that synthesis renames or removes,
+so their binds are dropped from that unit's build. The list of dropped binds is
+written to ``dropped_binds.txt``. The checkers bound to ``ayb_top``
+(``ayb_port_chk`` and ``ayb_reset_mirror_chk``) stay in every build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - unit
+     - test
+     - checkers left out
+   * - ``ayb_regs``
+     - ``regs_strobe`` seed 1
+     - ``ayb_regs_chk``, ``ayb_regs_mirror_chk``
+   * - ``ayb_presteer``
+     - ``random_config`` seed 1
+     - ``ayb_presteer_chk``
+   * - ``ayb_wbank``
+     - ``swap_manual`` seed 1
+     - ``ayb_wbank_chk``, ``ayb_wbank_mirror_chk``
+   * - ``ayb_ingest``
+     - ``random_config`` seed 1
+     - ``ayb_ingest_chk``, ``ayb_ingest_align_chk``
+   * - ``ayb_cov``
+     - ``adapt_sinr1`` seed 1
+     - ``ayb_cov_chk``, ``ayb_cov_mirror_chk``
+   * - ``ayb_solver``
+     - ``adapt_sinr1`` seed 1
+     - ``ayb_solver_chk``, ``ayb_solver_lane_chk``, ``ayb_cfg_store_mirror_chk``
+   * - ``ayb_combiner``
+     - ``random_config`` seed 1
+     - ``ayb_combiner_chk``
+
+The adaptive test of the covariance estimator and the solver is checked by
+``dv/model/check_adaptive.py``, so the solved weights and the output SINR are
+compared as in the RTL run.
