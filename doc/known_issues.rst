@@ -90,11 +90,15 @@ Missed or unmeasured targets
          flops (22,724 cells). The next reduction is its complex
          multiply-subtract (``ayb_fp_cmsub``, about 31,000 cells from the sum
          of its multipliers and adders), which has not been laid out.
-   * - gate-level streaming test
-     - No unit's netlist has run inside the top-level testbench. That testbench
-       runs in Verilator, which does not take the user-defined primitives of the
-       ASAP7 cell models. ``make gate-reset`` runs in Icarus with its own short
-       testbench and checks only that the control outputs are known after reset.
+   * - gate-level tests of ingest and the solver
+     - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
+       passed, because their builds do not fit the shared 24 GB machine. The
+       covariance estimator (564,916 cells) was the largest unit that ran, and
+       its Verilator build peaked at 9.5 GB. Ingest (737,373 cells) was stopped
+       in the Yosys flattening step at 7.5 GB after two minutes, when the
+       machine had 0.3 GB left. The solver, whose column buffers alone are
+       754,897 cells, has not been built. The other five units pass their
+       gate-level tests.
 
 Weaknesses
 ----------
