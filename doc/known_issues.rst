@@ -94,10 +94,10 @@ Missed or unmeasured targets
      - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
        passed, because their builds do not fit the shared 24 GB machine. The
        covariance estimator (564,916 cells) was the largest unit that ran, and
-       its Verilator build peaked at 9.5 GB. Ingest (737,373 cells) was stopped
-       in the Yosys flattening step at 7.5 GB after two minutes, when the
-       machine had 0.3 GB left. The solver, whose column buffers alone are
-       754,897 cells, has not been built. The other five units pass their
+       its Verilator build peaked at 9.5 GB. For ingest (737,373 cells) the Yosys
+       flattening step took 7.7 GB, and Verilator ran out of memory at the
+       10 GB cap (``GATE_MEMORY_GB``) after 82 seconds. The solver, whose
+       column buffers alone are 754,897 cells, has not been built. The other five units pass their
        gate-level tests.
 
 Weaknesses
