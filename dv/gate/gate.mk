@@ -94,8 +94,7 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	  timeout $(GATE_BUILD_TIMEOUT) sh -c 'verilator $(GATE_VFLAGS) -fno-dfg \
 	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
 	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.flat.v $(GATE_MACROS) \
-	  dv/tb/ayb_tb_pkg.sv $(addprefix $(GATE_BUILD)/$*/checkers/,$(notdir $(TB_CHECKERS))) \
-	  dv/tb/ayb_tb.sv && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
+	  $(patsubst dv/checkers/%,$(GATE_BUILD)/$*/checkers/%,$(TB_SOURCES)) && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
 	  OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2' > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; \
 	  echo "FAIL: build of $* failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
