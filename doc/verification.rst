@@ -769,9 +769,9 @@ Each build goes through these steps in its own folder ``$(BUILD)/gate/<unit>``:
 
 A target fails on a missing netlist, a Yosys or Verilator error, a build past
 its memory cap or time limit, a simulation error or time-out (2 hours) and any
-model mismatch. The builds of ingest and the solver do not fit the shared build
-machine, as the *Known issues* list records. ``build.time`` and ``flatten.time`` in the unit's folder hold the
-time and peak memory of the two build steps.
+model mismatch. ``build.time`` and ``flatten.time`` in the unit's folder hold the
+time and peak memory of the two build steps. The builds of ingest and the solver
+do not fit the shared build machine, as the *Known issues* list records.
 
 We do not use the platform's Verilog cell models in Verilator. Their flops are
 built from user-defined primitives, and in Verilator 5.052 a primitive's output
