@@ -440,6 +440,12 @@ the value of its set:
    * - none
      - 13,106
 
+The bank receives beam 0's weights and scale before beam 1's, so each beam's
+own last shadow write comes at a fixed clock as well. Beam 0's is 13,165 clocks
+after the window-end beat whenever it takes part. Beam 1's is 13,167 clocks when
+it takes part alone and 13,231 clocks with beam 0. These are the clocks at which
+the automatic swap rule compares the scheduled sample with the last write.
+
 The new weights of a solve are therefore written 13,231 clocks after its
 window-end beat at the latest. A beam that leaves the solve (ADAPTIVE cleared)
 is written no further. The value then lies between that of the beams that stayed

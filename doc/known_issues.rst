@@ -126,11 +126,6 @@ Weaknesses
   end of that solve from a later SOLVE_CYCLES read, because the specification
   leaves the shortened schedule open. The read itself is only checked against the
   values of the two sets of beams.
-* The interface specification gives the last shadow write of a whole solve, not
-  of each beam. With both beams taking part, the adaptive checker times beam 0's
-  last write at 13,165 clocks from the order of the bank writes in *Weight
-  solver*, and checks beam 0's automatic swap against that. The weight bank's
-  formal proof and its SVA mirror check the swap against the write itself.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
