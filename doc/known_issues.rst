@@ -36,60 +36,49 @@ Missed or unmeasured targets
        calibration multipliers of about 14,000 and an alignment line of about
        18,000), over the 40,000-cell limit even at ``NUM_ELEM=1``. The
        calibration multiplier passes (``make pnr PNR_TOP=ayb_ingest_cal``).
-       ``make pnr PNR_TOP=ayb_ingest_align`` (18,172 cells) stopped in clock
-       tree synthesis. 3,558 endpoints failed hold by up to 217 ps, the worst
-       at the removal check of ``rst_n`` on the line's flops, and hold repair
-       reached the flow's buffer limit after 4,113 buffers with a worst hold
-       slack of +1.5 ps, short of the 25 ps margin. There was no setup
-       violation. One run was made.
+       INGEST_ALIGN_TEXT
    * - layout of the combiner
-     - Reduced to one lane with one weight. Each product term of a lane holds
-       four 16x16 multipliers, so even four lanes at ``NUM_DOF=1`` are expected
-       past the limit (not measured). One lane,
-       ``make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"``, passes. It is
-       flattened in synthesis, and because every tree level then adds a zero
-       leaf, the layout holds the tree's pipeline registers but not its adders
-       (15,367 cells, against 79,114 with the levels kept as modules). The
-       tree's adders and the combiner's own output registers and valid line
-       have not been laid out.
+     - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
+       (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
+       flattened, so it holds the tree's registers but not its adders. The
+       first tree level at full size (``make pnr PNR_TOP=ayb_cmb_add_level
+       PNR_PARAMS="COUNT=128 IN_W=33"``, 30,404 cells) stopped in clock tree
+       synthesis. Every one of its 2,176 flops is loaded straight from an input
+       port and failed hold by up to 553 ps after the tree was built. Hold
+       repair added 42,175 buffers, reached the repair's buffer count limit
+       (RSZ-0060) and left a worst hold slack of -298 ps. There was no setup
+       violation. In the lane the level's inputs come from registers. One run
+       was made, because a second with the same configuration and SDC would stop
+       in the same place.
    * - layout of the weight bank
-     - Not routed. ``make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"`` (13,324
-       cells, the whole bank being 62,554) stopped in clock tree synthesis. After
-       the tree was built, 3,116 endpoints failed hold by up to 301 ps. Those
-       named in the repair log are flops loaded straight from input ports (for
-       example ``wb_bvalid_s2`` from ``ing_beat_valid_s1``, and the TTD words
-       from the solver's write data) and the removal check of ``rst_n``. The
-       ports' 20 ps minimum delay is taken from the ideal clock, while the flops
-       see the tree's insertion delay. Hold repair added 3,581 buffers, reached the flow's
-       buffer limit and left a worst hold slack of -198 ps at
-       ``g_beam[0].u_sched/wb_bvalid_s2``. There was no setup violation. One run
-       was made. A second one with the same configuration and SDC would stop in
-       the same place, so passing needs a decision on the port hold budget of a
-       unit.
+     - WBANK_TEXT
    * - layout of the covariance estimator
-     - Reduced further than planned. At ``NUM_MAC=1`` the estimator synthesizes
-       to 48,764 cells (32,668 of them its capture and rotating snapshot
-       registers), over the 40,000-cell limit, so only its MAC is laid out
-       (``make pnr PNR_TOP=ayb_cov_mac``, which passes). The 13 RAM macros, the
-       snapshot registers and the window control have not been laid out.
+     - Partly laid out. Its MAC and its window control pass. At ``NUM_MAC=1``
+       the estimator with its 13 RAM macros synthesizes to 48,764 cells
+       (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"``). Its clock tree is
+       balanced to the macros' clock pins, which lie up to several hundred
+       microns apart, and after the tree was built 8,884 endpoints failed hold
+       by up to 682 ps, nearly all of them flops loaded from input ports. Hold
+       repair had added 21,899 buffers and the worst hold slack was still
+       -665 ps (total -1,897 ns) when the run was stopped by hand in clock tree
+       synthesis, because at that rate it would not have converged and its
+       detailed routing would not have fitted in memory beside the other runs.
+       One run was made. There was no setup violation.
    * - layout of the solver
-     - Not routed. The solver has no size parameter, so its lane and its
-       control are laid out separately.
-
-       * ``make pnr PNR_TOP=ayb_solver_ctrl`` (1,354 cells) stopped in clock
-         tree synthesis. 429 endpoints failed hold by up to 185 ps, led by
-         flops loaded straight from input ports (``ctl_run_q`` from
-         ``reg_run``, ``ctl_shared_nf`` from ``main_nf`` and
-         ``buf_shared_nf``), for the reason given for the weight bank. Hold
-         repair reached the flow's buffer limit after 397 buffers with a worst
-         hold slack of -108 ps at ``ctl_shared_nf``. There was no setup
-         violation. One run was made.
-       * The lane (``ayb_solver_lane``, with its register-file macros)
-         synthesizes to 56,183 cells, over the 40,000-cell limit, because its
-         right-hand-side store has no macro of its shape and is built from
-         flops (22,724 cells). The next reduction is its complex
-         multiply-subtract (``ayb_fp_cmsub``, about 31,000 cells from the sum
-         of its multipliers and adders), which has not been laid out.
+     - Partly laid out. The solver has no size parameter, so its parts are laid
+       out separately. Its control (``ayb_solver_ctrl``) and sequencer
+       (``ayb_solver_seq``) pass. Its repeated complex multiply-subtract
+       (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965 cells, four float multipliers
+       and four float adders) was placed, its clock tree built and its hold
+       repaired, and after global routing it had +363 ps of setup slack and
+       +25 ps of hold slack at WC. Its detailed routing was stopped by the
+       out-of-memory killer twice (at 9.7 GB and 7.8 GB) while other runs shared
+       the machine, so it has not been routed. The lane around it
+       (``ayb_solver_lane``) is 56,183 cells and the other parts are over the
+       40,000-cell limit and have no size parameter: the configuration store
+       (56,916 with its 4 macros), the load (57,212), Gram (94,705), pivot
+       (47,100), reciprocal square root (40,962) and back-substitution (40,726)
+       units. The write unit (17,855) has not been laid out for lack of time.
    * - gate-level tests of ingest and the solver
      - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
        passed, because their builds do not fit the shared 24 GB machine. The
@@ -97,8 +86,11 @@ Missed or unmeasured targets
        its Verilator build peaked at 9.5 GB. For ingest (737,373 cells) the Yosys
        flattening step took 7.7 GB, and Verilator ran out of memory at the
        10 GB cap (``GATE_MEMORY_GB``) after 82 seconds. The solver, whose
-       column buffers alone are 754,897 cells, has not been built. The other five units pass their
-       gate-level tests.
+       column buffers alone are 754,897 cells, has not been built. The other five
+       units pass their gate-level tests. The register file and the weight bank
+       ran from netlists of the present RTL. Pre-steering, the combiner and the
+       covariance estimator ran from netlists and with a testbench of an earlier
+       revision, in which the RTL of those three units was the same as now.
 
 Weaknesses
 ----------
@@ -111,17 +103,26 @@ Weaknesses
   script.
 * The register file gates its APB access with the synchronized reset, so the
   reset net is also a data input there. Paths from the reset synchronizer are not
-  timed before placement, and no layout of the whole register path with its
-  reset tree has been timed yet.
+  timed before placement. The register file's own layout times them from its
+  ``rst_n`` port and passes, but no layout holds the synchronizer and the
+  register file together.
+* A clear of ADAPTIVE must stop the beam's shadow writes in the cycle in which
+  it is taken, so it reaches the solver's write enable, and through it the
+  weight bank's write port, without a register after the APB decode. The
+  register file's layout has its least setup slack on that output (+27 ps at
+  WC against the 917 ps output budget), and the whole path across the three
+  units is timed only by ``make synth``.
 * The passing layout of the reduced combiner lane resumed at clock tree synthesis
   from the placement of its first attempt, after the hold repair margin was
-  changed. A clean rerun from synthesis has not been done.
+  changed, and it used the configuration as it stood then. A clean rerun with
+  the present configuration was started and stopped for lack of memory.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
-* CI runs each top-level test on two seeds (``random_config`` on four) and
-  ``round_floor``, whose patterns are fixed, on one. Wider seed coverage comes
-  only from ``make test-soak``, which is run by hand outside CI.
+* CI runs most top-level tests on two seeds (``random_config`` on four). It runs
+  ``round_floor``, whose patterns are fixed, and the tests of meeting points
+  (``meet_reset_hold`` and the ``adapt_meet_*`` tests) on one. Wider seed
+  coverage comes only from ``make test-soak``, which is run by hand outside CI.
 * When a beam leaves adaptive mode during a solve, the adaptive checker times the
   end of that solve from a later SOLVE_CYCLES read, because the specification
   leaves the shortened schedule open. The read itself is only checked against the

@@ -61,49 +61,73 @@ simulation models, or by synthesis and layout where the row says so.
 | timing at 360 MHz, slow corner, before placement | no negative slack | +262 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
 | block size before placement | none | 7.4 million cells, 290,279 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
-| control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of each of 8 runs (top, ingest, pre-steering, combiner with RTL tap products, weight bank, covariance estimator, solver, register file), each unit from its netlist inside the RTL of the rest | `make gate-reset` |
+| one top-level test with a unit's netlist in place of its RTL | passes | passes for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering and combiner with RTL tap products (`random_config`) and covariance estimator (`adapt_sinr1`); not run for ingest and the solver, whose builds do not fit in memory | `make gate-test` |
+| control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of every run: register file and weight bank from netlists of the present RTL, top, ingest, pre-steering, combiner with RTL tap products, covariance estimator and solver from earlier netlists (the solver's and the top's RTL has changed since) | `make gate-reset` |
 
 ### Place and route
 
-`make pnr PNR_TOP=<module> PNR_PARAMS="<parameter>=<value>"` runs the OpenROAD
-flow on ASAP7 from synthesis to the routed design, in its own folder under
-`build/pnr/`. Every module is laid out from one configuration (`syn/config.mk`)
-and one SDC (`syn/constraint.sdc`): a 2,778 ps clock with 50 ps uncertainty, and
-on every port but the clock a maximum input or output delay of 917 ps and a
-minimum of 20 ps. After routing, the flow extracts parasitics and times the
-design at the slow (WC) and fast (BC) corners, and `syn/pnr_report.py` prints
-the figures below. It fails on a negative slack, an unrouted net, a DRC
-violation, a port without delays, or a report it cannot read. `make pnr-report`
-prints one line for each layout in the build folder.
+`make pnr PNR_TOP=<module> PNR_PARAMS="<parameter>=<value> ..."` runs the
+OpenROAD flow on ASAP7 from synthesis to the routed design, in its own folder
+under `build/pnr/`. Every module is laid out from one configuration
+(`syn/config.mk`) and one SDC (`syn/constraint.sdc`): a 2,778 ps clock with 50 ps
+uncertainty, and on every port but the clock a maximum input or output delay of
+917 ps and a minimum of 20 ps. The clock tree stage repairs hold in
+`syn/pnr_hold.tcl`, with a budget of hold buffers up to the cell count instead of
+the flow's fifth of it. After routing, the flow extracts parasitics and times the
+design at the slow (WC) and fast (BC) corners, and `syn/pnr_report.py` prints the
+figures below. It fails on a negative slack, an unrouted net, a DRC violation, a
+port without delays, or a report it cannot read. `make pnr-report` prints one line
+for each layout in the build folder.
 
-The whole block is about 7.4 million cells (`make synth`), so it is laid out unit by unit. A
-unit of at most 40,000 synthesized cells is laid out whole. A larger one is laid
-out at a reduced size, set by its own parameter in the same RTL (`NUM_ELEM`,
-`NUM_DOF`, `NUM_MAC`, whose defaults are the full size), or as its repeated
-sub-module where one copy of the unit's slice is over the limit.
+The whole block is about 7.4 million cells (`make synth`), so it is laid out unit
+by unit. A unit of at most 40,000 synthesized cells is laid out whole. A larger
+one is laid out at a reduced size, set by its own parameter in the same RTL
+(`NUM_ELEM`, `NUM_DOF`, `NUM_MAC`, whose defaults are the full size), or as its
+repeated sub-modules and its control part where one slice is over the limit.
 
 | unit | laid out | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | routed | DRC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| register file | whole | 5,340 | +37 | +58 | +484 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
-| pre-steering | `NUM_ELEM=1` | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
-| element ingest | one calibration multiplier (`ayb_ingest_cal`) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
-| element ingest | alignment line (`ayb_ingest_align`) | 18,172 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_ingest_align` |
-| combiner | one lane (`ayb_cmb_lane`), `NUM_DOF=1` | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
-| weight bank | `NUM_DOF=8` | 13,324 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
-| covariance estimator | one MAC (`ayb_cov_mac`) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
-| weight solver | control (`ayb_solver_ctrl`) | 1,354 | not routed (hold repair stopped in clock tree synthesis) | | | | no | | `make pnr PNR_TOP=ayb_solver_ctrl` |
+| register file | whole | 5,105 | +27 | +68 | +500 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
+| pre-steering | `NUM_ELEM=1` (a) | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
+| element ingest | calibration multiplier `ayb_ingest_cal` (a) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
+| element ingest | alignment line `ayb_ingest_align` | INGEST_ALIGN_ROW |
+| combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, b) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
+| combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,279 | +105 | +1,578 | +28 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
+| combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
+| combiner | output rounding `ayb_cmb_round` | 798 | +1,163 | +90 | +1,526 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
+| weight bank | `NUM_DOF=8` | WBANK_ROW |
+| covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
+| covariance estimator | window control `ayb_cov_win` | 411 | +252 | +112 | +613 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
+| covariance estimator | `NUM_MAC=1`, with its 13 RAM macros | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
+| weight solver | control `ayb_solver_ctrl` | 1,442 | +472 | +66 | +702 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
+| weight solver | sequencer `ayb_solver_seq` | SEQ_ROW |
+| weight solver | complex multiply-subtract `ayb_fp_cmsub` | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
 
-Cells are those of the flow's synthesis. The layouts ran with `NUM_CORES=4`
-(the register file from clock tree synthesis on), because the router at eight
-threads was stopped by the machine's out-of-memory killer. Pre-steering peaked at
-7.0 GB in detailed routing. The covariance estimator at `NUM_MAC=1` is 48,764
-cells, over the limit, so its MAC is laid out alone. The combiner lane is
-flattened in synthesis and its hold is repaired to a 15 ps margin instead of 25,
-both set in `syn/config.mk`. Three parts stop in clock tree synthesis, where the
-hold repair of flops loaded straight from input ports reaches the flow's buffer
-limit.
+(a) Laid out with the configuration as it stood before the hold repair moved to
+`syn/pnr_hold.tcl`, with the flow's own repair and buffer budget. These layouts
+have not been run again with the present configuration.
 
-Open items and misses are listed in `doc/known_issues.rst`.
+(b) Flattened in synthesis, so the tree levels fed only by zero leaves fold away
+and the layout holds the tree's pipeline registers but not its adders. Its hold
+was repaired to a 15 ps margin instead of 25, and the run resumed at clock tree
+synthesis from the placement of its first attempt. A clean rerun with the present
+configuration was started and stopped for memory.
+
+Cells are those of the flow's synthesis. The layouts ran with `NUM_CORES` of 2 to
+4 on a 24 GB machine shared with other jobs. Detailed routing of a module of
+15,000 to 30,000 cells took 5 to 10 GB, and several runs were stopped there by
+the out-of-memory killer and resumed.
+
+Most failures come from the ports' hold budget. A unit's input port has a 20 ps
+minimum delay from the ideal clock edge, while its flops see the clock tree's
+insertion delay (about 190 ps in the weight bank, over 500 ps where the tree is
+balanced to RAM macros spread over the die) plus the 50 ps uncertainty. Every
+flop loaded straight from a port needs that much hold delay added, and the
+platform's hold buffer adds about 12 ps at the fast corner. In a module whose
+flops are mostly loaded from ports, such as an adder tree level alone or the
+covariance estimator's capture registers, the repair runs out of budget or time.
+In the block these ports are driven by flops of other units on the same clock
+tree. We have kept the budget, and the misses are in `doc/known_issues.rst`.
 
 ## Build and test
 
@@ -138,6 +162,9 @@ make lint test elab coverage formal mutants-ci
   output (both TVALIDs and TUSERs, PREADY, PSLVERR, IRQ) checked in every cycle
   from the release of reset, an APB access in the first cycle and streaming beats
   on both beams, outside CI. The combiner's tap products stay RTL.
+- `make gate-test`: after `make synth`, each unit's netlist in turn inside the
+  top-level testbench with the rest in RTL, running one top-level test with the
+  model's checks (`gate-test-<unit>` for one), outside CI.
 - `make pnr`: place and route of one module through the OpenROAD flow, with
   timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
 
