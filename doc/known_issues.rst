@@ -22,21 +22,15 @@ Missed or unmeasured targets
      - reason
    * - full-size synthesis
      - ``make synth`` synthesizes the whole block in parts and times the stitched
-       netlist (7.4 million cells, 290,279 flops, 33 macros). The tap product of
+       netlist (7.4 million cells, 290,288 flops, 33 macros). The tap product of
        the combiner enters that run as a timing model, because its 256 flat copies
        do not fit the timer's memory beside the rest. Paths from the reset
        synchronizer are not timed before placement, because its net is unbuffered
        until layout. Every unit has positive setup slack at the slow corner before
-       placement (worst +262 ps, weight bank from ``penable``), and no input port
+       placement (worst +228 ps, weight bank from ``penable``), and no input port
        reaches an output port without a register. This stays open until the
        layout confirms the figures, because they carry no wires, no clock tree and
        no reset tree.
-   * - layout of ingest
-     - Partly laid out. One element of ingest is about 46,000 cells (two
-       calibration multipliers of about 14,000 and an alignment line of about
-       18,000), over the 40,000-cell limit even at ``NUM_ELEM=1``. The
-       calibration multiplier passes (``make pnr PNR_TOP=ayb_ingest_cal``).
-       INGEST_ALIGN_TEXT
    * - layout of the combiner
      - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
        (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
@@ -50,8 +44,6 @@ Missed or unmeasured targets
        violation. In the lane the level's inputs come from registers. One run
        was made, because a second with the same configuration and SDC would stop
        in the same place.
-   * - layout of the weight bank
-     - WBANK_TEXT
    * - layout of the covariance estimator
      - Partly laid out. Its MAC and its window control pass. At ``NUM_MAC=1``
        the estimator with its 13 RAM macros synthesizes to 48,764 cells
@@ -110,8 +102,16 @@ Weaknesses
   it is taken, so it reaches the solver's write enable, and through it the
   weight bank's write port, without a register after the APB decode. The
   register file's layout has its least setup slack on that output (+27 ps at
-  WC against the 917 ps output budget), and the whole path across the three
-  units is timed only by ``make synth``.
+  WC against the 917 ps output budget). The whole path across the three units
+  is timed only by ``make synth`` before placement, where the block's worst
+  slack is +228 ps.
+* Four passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
+  multiplier, the covariance MAC and the combiner lane) ran with the
+  configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.
+  They have not been run again with the present configuration.
+* ``make gate-reset`` last ran on the present RTL for the register file and the
+  weight bank. Its runs of the solver and the top used netlists of an earlier
+  revision, and the RTL of both has changed since.
 * The passing layout of the reduced combiner lane resumed at clock tree synthesis
   from the placement of its first attempt, after the hold repair margin was
   changed, and it used the configuration as it stood then. A clean rerun with

@@ -58,8 +58,8 @@ simulation models, or by synthesis and layout where the row says so.
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
-| timing at 360 MHz, slow corner, before placement | no negative slack | +262 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
-| block size before placement | none | 7.4 million cells, 290,279 flops, 33 macros | `make synth` |
+| timing at 360 MHz, slow corner, before placement | no negative slack | +228 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
+| block size before placement | none | 7.4 million cells, 290,288 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
 | one top-level test with a unit's netlist in place of its RTL | passes | passes for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering and combiner with RTL tap products (`random_config`) and covariance estimator (`adapt_sinr1`); not run for ingest and the solver, whose builds do not fit in memory | `make gate-test` |
 | control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of every run: register file and weight bank from netlists of the present RTL, top, ingest, pre-steering, combiner with RTL tap products, covariance estimator and solver from earlier netlists (the solver's and the top's RTL has changed since) | `make gate-reset` |
@@ -90,17 +90,17 @@ repeated sub-modules and its control part where one slice is over the limit.
 | register file | whole | 5,105 | +27 | +68 | +500 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
 | pre-steering | `NUM_ELEM=1` (a) | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
 | element ingest | calibration multiplier `ayb_ingest_cal` (a) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
-| element ingest | alignment line `ayb_ingest_align` | INGEST_ALIGN_ROW |
+| element ingest | alignment line `ayb_ingest_align` | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
 | combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, b) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
 | combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,279 | +105 | +1,578 | +28 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
 | combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
 | combiner | output rounding `ayb_cmb_round` | 798 | +1,163 | +90 | +1,526 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
-| weight bank | `NUM_DOF=8` | WBANK_ROW |
+| weight bank | `NUM_DOF=8` | 13,286 | +62 | +106 | +510 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
 | covariance estimator | window control `ayb_cov_win` | 411 | +252 | +112 | +613 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
 | covariance estimator | `NUM_MAC=1`, with its 13 RAM macros | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
 | weight solver | control `ayb_solver_ctrl` | 1,442 | +472 | +66 | +702 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
-| weight solver | sequencer `ayb_solver_seq` | SEQ_ROW |
+| weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,170 | +96 | +1,521 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
 | weight solver | complex multiply-subtract `ayb_fp_cmsub` | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
 
 (a) Laid out with the configuration as it stood before the hold repair moved to
@@ -113,7 +113,11 @@ was repaired to a 15 ps margin instead of 25, and the run resumed at clock tree
 synthesis from the placement of its first attempt. A clean rerun with the present
 configuration was started and stopped for memory.
 
-Cells are those of the flow's synthesis. The layouts ran with `NUM_CORES` of 2 to
+Cells are those of the flow's synthesis. Modules with many ports for their
+cells get a lower core utilization in `syn/config.mk` than the 40% default, so
+that the die edge holds every pin: 15% for the register file and the weight bank,
+25% for the covariance estimator and 8% for an adder tree level, whose widest
+instance has 6,401 ports. The layouts ran with `NUM_CORES` of 2 to
 4 on a 24 GB machine shared with other jobs. Detailed routing of a module of
 15,000 to 30,000 cells took 5 to 10 GB, and several runs were stopped there by
 the out-of-memory killer and resumed.
@@ -181,21 +185,22 @@ side, as many as `nproc` allows with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
 The last full run of `.ci/run`, in a clean clone with an empty HOME on an
-8-core machine that a layout run shared, took 822 s (14 minutes) from the first
-target to the summary, not counting the package installs before it. The 2-core figures are
-estimates from that run, not measurements. A target's wall time W and CPU time C
-(user and system, from the shell's `times`) split it into a serial part and a
-part spread over 8 cores, and the same parts on 2 cores give W + 3(C - W)/7.
+8-core machine that layout and synthesis runs shared, took 669 s (11 minutes)
+from the first target to the summary, not counting the package installs before
+it. The 2-core figures are estimates from that run, not measurements. A target's
+wall time W and CPU time C (user and system, from the shell's `times`) split it
+into a serial part and a part spread over 8 cores, and the same parts on 2 cores
+give W + 3(C - W)/7.
 
 | target | wall time, 8 cores | CPU time | estimate, 2 cores |
 | --- | --- | --- | --- |
-| `make lint` | 6 s | 6 s | 6 s |
-| `make test` | 251 s | 563 s | 385 s |
-| `make elab` | 16 s | 19 s | 17 s |
-| `make coverage` after `make test` | 1 s | 1 s | 1 s |
-| `make formal` | 47 s | 49 s | 48 s |
-| `make mutants-ci` | 501 s | 1,977 s | 1,134 s |
-| total | 822 s (14 minutes) | 2,615 s | 1,591 s (27 minutes) |
+| `make lint` | 5 s | 5 s | 5 s |
+| `make test` | 242 s | 776 s | 471 s |
+| `make elab` | 11 s | 15 s | 13 s |
+| `make coverage` after `make test` | 3 s | 2 s | 3 s |
+| `make formal` | 37 s | 40 s | 38 s |
+| `make mutants-ci` | 371 s | 1,809 s | 987 s |
+| total | 669 s (11 minutes) | 2,647 s | 1,517 s (25 minutes) |
 
 ## Synthesis
 
@@ -238,13 +243,18 @@ placement; slack of data pins):
 | --- | ---: | ---: | ---: | ---: | ---: |
 | ingest | 737,373 | 42,454 | 0 | 85,643 | +1,680 |
 | pre-steering | 283,511 | 19,463 | 0 | 35,154 | +2,233 |
-| combiner | 4,209,661 | 84,526 | 0 | 466,512 | +1,737 |
-| weight bank | 62,589 | 8,820 | 0 | 8,552 | +262 |
-| covariance estimator | 563,118 | 22,438 | 13 | 84,058 | +1,221 |
-| solver | 1,540,798 | 111,794 | 20 | 188,662 | +678 |
-| register file | 5,123 | 782 | 0 | 725 | +759 |
+| combiner | 4,183,893 | 84,518 | 0 | 461,251 | +1,737 |
+| weight bank | 62,599 | 8,820 | 0 | 8,570 | +228 |
+| covariance estimator | 564,916 | 22,440 | 13 | 84,180 | +1,158 |
+| solver | 1,542,816 | 111,809 | 20 | 188,665 | +463 |
+| register file | 5,105 | 782 | 0 | 725 | +391 |
 | reset synchronizer | 5 | 2 | 0 | 1 | not timed |
-| whole block | 7,402,178 | 290,279 | 33 | 869,307 | +262 |
+| whole block | 7,380,218 | 290,288 | 33 | 864,189 | +228 |
+
+The worst path runs from `penable` through the register file's decode into a
+weight-bank word of the host's shadow write. These paths include the clear of
+ADAPTIVE, which reaches the solver's shadow write enable from the APB decode
+without a register.
 
 ## Layout
 
