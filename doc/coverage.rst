@@ -114,8 +114,9 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` on the RTL of this landing, over the 48 top-level runs
-and the three unit testbenches. It passed, with all 31 cover points hit.
+We ran ``make coverage`` in the last full run of ``.ci/run``, over the 91
+top-level runs and the three unit testbenches. It passed, with all 32 cover
+points hit.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +128,7 @@ and the three unit testbenches. It passed, with all 31 cover points hit.
      - branches hit
      - branches (%)
    * - combiner
-     - 49 of 49
+     - 50 of 50
      - 100.0
      - 22 of 22
      - 100.0
@@ -137,7 +138,7 @@ and the three unit testbenches. It passed, with all 31 cover points hit.
      - 10 of 10
      - 100.0
    * - cov
-     - 205 of 205
+     - 211 of 211
      - 100.0
      - 82 of 82
      - 100.0
@@ -152,40 +153,29 @@ and the three unit testbenches. It passed, with all 31 cover points hit.
      - 7 of 7
      - 100.0
    * - regs
-     - 91 of 91
+     - 104 of 104
      - 100.0
-     - 61 of 61
+     - 65 of 65
      - 100.0
    * - solver
-     - 1,675 of 1,677
-     - 99.9
-     - 838 of 843
-     - 99.4
-   * - wbank
-     - 134 of 134
+     - 1,710 of 1,710
      - 100.0
-     - 81 of 81
+     - 861 of 865
+     - 99.5
+   * - wbank
+     - 138 of 138
+     - 100.0
+     - 82 of 82
      - 100.0
    * - total
-     - 2,245 of 2,247
-     - 99.9
-     - 1,127 of 1,132
-     - 99.6
+     - 2,304 of 2,304
+     - 100.0
+     - 1,155 of 1,159
+     - 99.7
 
-All 31 cover points of the verification plan were hit. ``ayb_top`` holds only
-instances and carries no point.
-
-The top-level runs alone reach 93.2% of the lines and 90.2% of the branches. What
-only the unit testbenches reach is in the solver and the estimator: the abort and
-flush paths (``abort_engine`` should reach them once it passes), the non-finite
-and shift-range fault causes, deferred windows and most of the reciprocal square
-root table. Run after ``make test``, the target built and ran nothing and took
-3 seconds, and it gave the same figures as the table above.
-
-Before the register and engine tests joined the list, the top-level runs and the
-unit testbenches left the ENGINE_CTRL write in ``ayb_regs`` and the automatic
-swap schedule in ``ayb_wbank_sched`` unreached, which put the weight bank at
-89.6% of its lines. Both are now reached by the engine tests.
+``ayb_top`` holds only instances and carries no point. Run after ``make test``,
+the target builds and runs nothing and merges the data of those runs, which took
+3 seconds.
 
 Uncovered code
 --------------
@@ -197,14 +187,6 @@ Uncovered code
    * - code
      - what reaches it
      - test that would cover it
-   * - ``ayb_solver_write``, ``ST_META`` with the beam no longer taking part
-       (2 lines, 1 branch)
-     - ADAPTIVE of a beam cleared in the cycle in which the solver writes that
-       beam's last weight, so the beam drops out between ``ST_WRITE`` and
-       ``ST_META``
-     - solver unit testbench: clear ``reg_beam_adaptive`` of beam 1 in the cycle
-       of its last weight write and expect no scale write and no done pulse for
-       that beam
    * - ``ayb_solver_write``, ``ST_META`` waiting on ``wb_sol_hold`` (1 branch)
      - ``wb_sol_hold`` of the beam high in the cycle of its scale and TTD write.
        The hold scenario of the solver unit testbench holds beam 1 at random and
@@ -214,7 +196,7 @@ Uncovered code
    * - ``ayb_solver_ctrl``, a window end while a solve is in flight (1 branch)
      - a window that ends before the previous solve has finished
      - none found. A window lasts at least 16,384 clocks after the previous
-       read-out and the solve takes 13,219 clocks, so this may be unreachable.
+       read-out and the solve takes at most 13,231 clocks, so this may be unreachable.
        It stays counted until that is shown.
    * - ``ayb_solver_seq``, the scaler waiting in ``SC_ROWS`` and ``SC_COL``
        (2 branches)
