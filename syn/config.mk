@@ -111,6 +111,7 @@ ifeq ($(SYNTH_TOP),ayb_cmb_lane)
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/pnr_macro_fence.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export TNS_END_PERCENT = 100
 # Hold is repaired with a margin because extraction after routing can move a
