@@ -8,9 +8,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 # clock tree, and the block's own ports face logic on the same clock. Port delays
 # are therefore taken from the clock as it reaches the first flop of this
 # module (-reference_pin), so that after clock tree synthesis they carry the
-# tree's insertion delay instead of starting at the ideal edge. The flow's
-# write_sdc keeps the pin from stage to stage. Before the tree exists the clock
-# is ideal and the reference adds nothing.
+# tree's insertion delay instead of starting at the ideal edge. Before the tree
+# exists the clock is ideal and the reference adds nothing.
+# We keep the reference pin rather than a virtual clock whose latency is the
+# measured insertion delay. The flow's write_sdc carries the pin through clock
+# tree synthesis, routing and the final report, where it follows each corner's
+# own tree, while a virtual clock would need the delay of every run and corner
+# entered by hand.
 set port_reference {}
 foreach clock_pin [all_registers -edge_triggered -clock_pins] {
   if { [string match "*DFF*" [get_property [get_cells -of_objects $clock_pin] ref_name]] } {
