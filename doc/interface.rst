@@ -27,8 +27,10 @@ The block has one clock domain and one reset.
   low, lane beats are ignored (they are neither counted nor delivered), both
   ``tvalid`` outputs are low and ``irq`` is low. An APB access that is in progress
   when reset is asserted is abandoned.
-* In the first cycle out of reset, a lane beat is accepted, and an APB access
-  whose first access cycle it is completes normally (see *APB access*).
+* In the first cycle out of reset, a lane beat is accepted. The APB port opens
+  one cycle later, so an access whose first access cycle is the first cycle out
+  of reset is taken in the second and completes normally with one more wait
+  state (see *APB access*).
 
 There is no other reset. The adaptive engine has a soft abort (ENGINE_CTRL.ABORT),
 described below, which leaves the streaming path and all registers alone.
@@ -267,11 +269,12 @@ Ownership of the shadow
   on the ports in an earlier cycle has already swapped. A beam takes part in a
   solve only if it is adaptive when its window ends (see *Solve and result*), so
   a beam made adaptive during a solve is first written by the next one.
-* Clearing ADAPTIVE hands the shadow to the host at once. Any result of a solve in
-  flight for that beam and any pending automatic swap are discarded
-  (BEAMb_DISCARD). Engine writes to that beam stop from that cycle, so an engine
-  write in the cycle of the clear is not made and the shadow may be partly
-  written.
+* Clearing ADAPTIVE hands the shadow to the host from the next cycle. Any result
+  of a solve in flight for that beam and any pending automatic swap are discarded
+  (BEAMb_DISCARD). Engine writes to that beam stop after the cycle of the clear.
+  An engine write in the cycle of the clear is made and stays in the shadow, which
+  may therefore be partly written. No automatic swap of that beam follows, even
+  when the clear comes in the cycle of the beam's last shadow write.
 * A bank stays referenced until the last sample tagged with it has passed stage 8
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
@@ -398,7 +401,7 @@ that beat is on the lane ports in cycle c:
 * BEAM_CTRL.ADAPTIVE (participation) and SWAP_OFFSET count as written by
   accesses taken in cycle c + 1 or earlier. A later write applies from the next
   window. A beam whose ADAPTIVE is cleared in cycle c + 2 or later takes part and
-  leaves at once, with BEAMb_DISCARD.
+  leaves after the cycle of the clear, with BEAMb_DISCARD.
 * LOADING counts as written by accesses taken in cycle c + 142 or earlier, where
   the read-out starts. A later write applies from the next solve.
 
@@ -567,8 +570,10 @@ write or of a request means its cycle t.
 * While the block is in reset, including the synchronizer's release cycle,
   PREADY is low. An access in progress when reset is asserted is abandoned. An
   access whose first access cycle is the first cycle out of reset completes
-  normally with the wait states above. If the host keeps PSEL and PENABLE high
-  through the reset, that cycle counts as the first access cycle.
+  with one wait state more than the table above gives, because the port opens
+  one cycle after the block leaves reset and the access is taken in the second
+  cycle out of reset. If the host keeps PSEL and PENABLE high through the reset,
+  the first cycle out of reset counts as the first access cycle.
 * Writes need PPROT[0] high (privileged). An unprivileged write is refused with
   PSLVERR on every address, including CFG_C and CFG_QW, with one wait state. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
 * PSTRB: registers and flop-backed windows update only the bytes whose strobe is
@@ -936,8 +941,9 @@ Requests that meet
    * - setting ADAPTIVE while a manual arm is pending
      - the arm is cancelled, BEAMb_ARM_CANCEL
    * - clearing ADAPTIVE during a solve or its bank write
-     - the host owns the shadow at once, engine writes to that beam stop, the
-       result and the automatic swap are discarded, BEAMb_DISCARD
+     - the host owns the shadow from the next cycle, engine writes to that beam
+       stop after the cycle of the clear, the result and the automatic swap are
+       discarded, BEAMb_DISCARD
    * - setting ADAPTIVE during a solve
      - the beam takes part from the next window end
    * - commit while a solve runs
@@ -948,7 +954,9 @@ Requests that meet
    * - setting ADAPTIVE in the cycle of an armed swap beat
      - the arm is cancelled, BEAMb_ARM_CANCEL, no swap
    * - clearing ADAPTIVE in the cycle of an engine write to that beam
-     - the write is not made
+     - the write is made and is the beam's last; if it was the beam's last shadow
+       write of the solve, the result stays in the shadow, no automatic swap
+       follows and BEAMb_DISCARD is set
    * - ADAPTIVE, SWAP_OFFSET or LOADING written just after a window end
      - counts for that window up to cycle c + 1 (ADAPTIVE, SWAP_OFFSET) or
        c + 142 (LOADING) after the window-end beat in c, and from the next one
