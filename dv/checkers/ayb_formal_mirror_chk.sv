@@ -496,9 +496,9 @@ module ayb_regs_mirror_chk (
       mir_pready_q      <= 1'b0;
     end else begin
       mir_settings_q    <= settings;
-      mir_write_taken_q <= mir_access && pwrite && !pready && !mir_port_sel;
+      mir_write_taken_q <= mir_access && pwrite && !pready && !mir_port_sel && mir_settled_q;
       mir_open_q        <= mir_access && !pready;
-      mir_local_q       <= mir_access && !pready && !fetch && !mir_port_sel;
+      mir_local_q       <= mir_access && !pready && !fetch && !mir_port_sel && mir_settled_q;
       mir_reply_q       <= (mir_wb_answer || mir_sol_answer) && !mir_wb_fetch && !mir_sol_fetch;
       mir_reply_err_q   <= mir_answer_err;
       mir_fetch_q       <= mir_wb_fetch || mir_sol_fetch;
@@ -509,11 +509,18 @@ module ayb_regs_mirror_chk (
 
   // RESET
   // Reset values are not compared here, so the first cycle after reset is skipped.
+  // The port opens in the second cycle, so nothing is taken in the first.
   logic mir_settled_q;
+  logic mir_answered_q;  // an answer is possible from the third cycle
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mir_settled_q <= 1'b0;
-    else mir_settled_q <= 1'b1;
+    if (!rst_n) begin
+      mir_settled_q  <= 1'b0;
+      mir_answered_q <= 1'b0;
+    end else begin
+      mir_settled_q  <= 1'b1;
+      mir_answered_q <= mir_settled_q;
+    end
   end
 
   // Checked from the second clock in reset, because with random power-up state
@@ -523,7 +530,10 @@ module ayb_regs_mirror_chk (
       !rst_n |=> !rst_n |-> !pready && !pslverr && prdata == '0 && !reg_wb_sel && !reg_sol_sel);
 
   a_no_ready_after_release :
-  assert property (@(posedge clk) rst_n && !mir_settled_q |-> !pready);
+  assert property (@(posedge clk) rst_n && !mir_answered_q |-> !pready);
+
+  a_closed_after_release :
+  assert property (@(posedge clk) rst_n && !mir_settled_q |-> !mir_wb_answer && !mir_sol_answer);
 
   // RESPONSE FROM FLOPS
   a_err_with_ready :
@@ -619,18 +629,21 @@ module ayb_reset_mirror_chk (
   logic [1:0] mir_high;  // raw reset high at the last two edges
   logic mir_out_q;
   logic mir_first_read_q;
+  logic mir_first_read_qq;
   wire mir_out = rst_n && mir_high == 2'b11;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mir_high         <= 2'b00;
-      mir_out_q        <= 1'b0;
-      mir_first_read_q <= 1'b0;
+      mir_high          <= 2'b00;
+      mir_out_q         <= 1'b0;
+      mir_first_read_q  <= 1'b0;
+      mir_first_read_qq <= 1'b0;
     end else begin
       mir_high <= {mir_high[0], 1'b1};
       mir_out_q <= mir_out;
       mir_first_read_q <= mir_out && !mir_out_q && psel && penable && !pwrite &&
           paddr[15:2] == AYB_REG_ID[15:2];
+      mir_first_read_qq <= mir_first_read_q;
     end
   end
 
@@ -644,9 +657,14 @@ module ayb_reset_mirror_chk (
   a_pready_after_release :
   assert property (@(posedge clk) mir_clocked && pready |-> mir_out);
 
+  // A read whose first access cycle is the first cycle out of reset is taken
+  // in the second, because the port opens one cycle later.
+  a_first_access_waits :
+  assert property (@(posedge clk) mir_out && mir_first_read_q |-> !pready);
+
   a_first_access_completes :
   assert property (@(posedge clk)
-      mir_out && mir_first_read_q |-> pready && !pslverr && prdata == AYB_ID_VALUE);
+      mir_out && mir_first_read_qq |-> pready && !pslverr && prdata == AYB_ID_VALUE);
 
 endmodule
 

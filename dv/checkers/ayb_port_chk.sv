@@ -42,6 +42,14 @@ module ayb_port_chk (
   end
   wire chk_active = chk_release_q[1] && rst_n;
 
+  // The APB port opens one cycle after the release, so no access can complete
+  // before the third cycle out of reset.
+  logic [1:0] chk_port_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_port_q <= 2'b00;
+    else chk_port_q <= {chk_port_q[0], chk_active};
+  end
+
   // APB COMPLETIONS
   wire chk_done = psel && penable && pready;
   wire chk_write_ok = chk_done && pwrite && !pslverr && pprot[0];
@@ -192,6 +200,10 @@ module ayb_port_chk (
   a_no_ready_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
   else $error("PREADY high in the first access cycle");
+
+  a_port_opens_late :
+  assert property (@(posedge clk) disable iff (!chk_started) chk_active && !chk_port_q[1] |-> !pready)
+  else $error("PREADY high in the first or second cycle out of reset");
 
   a_response_quiet :
   assert property (@(posedge clk) disable iff (!chk_started) !pready |-> !pslverr && prdata == '0)

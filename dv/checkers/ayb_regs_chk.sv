@@ -45,6 +45,7 @@ module ayb_regs_chk (
   logic access;
   logic done;
   logic open_q;
+  logic opened_q;
   logic first_access;
   logic local_first;
   logic local_write_q;
@@ -62,18 +63,22 @@ module ayb_regs_chk (
   assign done   = access && pready;
 
   // A local write is taken in the cycle before it completes, with no unit
-  // selected. Reads are the only accesses that wait for unit data.
+  // selected. Reads are the only accesses that wait for unit data. The port
+  // opens in the second cycle out of reset, so an access in the first one
+  // counts as new there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
+      opened_q <= 1'b0;
       local_write_q <= 1'b0;
     end else begin
-      open_q <= access && !pready;
+      open_q <= access && !pready && opened_q;
+      opened_q <= 1'b1;
       local_write_q <= access && !pready && pwrite && !reg_wb_sel && !reg_sol_sel;
     end
   end
 
-  assign first_access = access && !open_q;
+  assign first_access = access && !open_q && opened_q;
   assign local_first = first_access && !reg_wb_sel && !reg_sol_sel;
   assign local_write = done && pwrite && !pslverr && local_write_q;
   assign word_addr = {paddr[15:2], 2'b00};
@@ -114,6 +119,11 @@ module ayb_regs_chk (
   // APB RESPONSE
   a_no_ready_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) first_access |-> !pready);
+  a_port_closed_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !opened_q |-> !pready ##1 !pready);
+  a_no_unit_answer_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !opened_q |-> !(reg_wb_sel && wb_reg_ready) && !(reg_sol_sel && sol_reg_ready));
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
   a_ready_one_cycle :

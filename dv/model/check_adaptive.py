@@ -80,6 +80,8 @@ TEST_CASES = {
     "adapt_meet_done": "adapt_i1",
     "adapt_meet_point": "adapt_i3",
     "adapt_meet_solve_end": "adapt_i3",
+    "adapt_clear_alone": "adapt_i1",
+    "adapt_clear_both": "adapt_i1",
 }
 
 REG = scenario.regmap()
@@ -147,14 +149,25 @@ class Config:
 
 class Bank:
     def __init__(self):
-        self.weights = [0] * 64  # {Q, I} words, None when unknown
+        self.weights = [0] * 64  # {Q, I} words, None when unknown, a tuple when one of several
         self.exponent = 0
         self.shift = 0
         self.ttd = [0] * 16
 
     def known(self):
-        return all(w is not None for w in self.weights) and self.exponent is not None \
+        return all(isinstance(w, int) for w in self.weights) and self.exponent is not None \
             and self.shift is not None and all(t is not None for t in self.ttd)
+
+    def scale_word(self):
+        if self.exponent is None or self.shift is None:
+            return None
+        return (self.shift & 0x3F) << 8 | (self.exponent & 0x3F)
+
+    def ttd_word(self, high):
+        values = self.ttd[8 * high:8 * high + 8]
+        if any(t is None for t in values):
+            return None
+        return sum(t << (4 * e) for e, t in enumerate(values))
 
     def load(self, result):
         self.weights = [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in result.weights]
@@ -183,6 +196,8 @@ class BeamState:
         self.live = 0
         self.auto = None  # automatic swap waiting: dict
         self.flips = []  # every expected swap
+        # (cycle, shadow or None while the engine owns it, ADAPTIVE) after every change
+        self.marks = [(None, Bank(), 0)]
 
 
 # WINDOWS AND SOLVES
@@ -205,6 +220,8 @@ class Solve:
         self.swap_offset = 0
         self.aborted = False
         self.leave_cycle = None  # last clear of ADAPTIVE of a taking-part beam
+        self.left = []  # beams whose ADAPTIVE was cleared before the solve ended
+        self.before = {}  # shadow of each beam before the result was written
         self.done_cycle = None
         self.result = None
 
@@ -317,20 +334,23 @@ class Checker:
 
         The streaming model predicts the exact cycle. Here a refused access and
         a register access must be taken in their first access cycle, a shadow
-        write within its hold and a constraint RAM access after the clear.
+        write within its hold and a constraint RAM access after the clear. The
+        port opens in the second cycle out of reset, so an access whose first
+        access cycle is the first one is taken no earlier than the second.
         """
         first = access["first"]
         waits = access["done"] - first
         kind, _, offset = decode(access["addr"])
         beam = kind == "beam"
-        earliest = latest = first
+        opened = max(first, release + 1)
+        earliest = latest = opened
         if not access["err"] and beam and is_ram(offset):
-            earliest = max(first, release + RAM_CLEAR)
+            earliest = max(opened, release + RAM_CLEAR)
             limit = WAITS_MAX["ram_write"] - 1 if access["write"] else WAITS_MAX["ram_read"] - 2
             latest = max(earliest, first + limit)
         elif not access["err"] and beam and is_shadow(offset) and access["write"] \
                 and access["strb"]:
-            latest = first + WAITS_MAX["shadow"] - 1
+            latest = opened + WAITS_MAX["shadow"] - 1
         self.figure_wait(waits)
         self.check(earliest <= cycle <= latest,
                    f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
@@ -396,7 +416,8 @@ class Checker:
                     if beam.auto is not None and beam.auto["solve"] is solve:
                         beam.auto = None
                 for b in solve.participants or []:
-                    self.beams[b].banks[1 - self.beams[b].live].forget()
+                    if self.beams[b].adaptive:
+                        self.beams[b].banks[1 - self.beams[b].live].forget()
         for b, beam in enumerate(self.beams):
             if beam.auto is not None:
                 beam.auto = None
@@ -412,6 +433,78 @@ class Checker:
         beam.committed = beam.pending.copy()
         beam.commit_wait = None
         beam.commit_done.append(cycle)
+
+    def mark(self, b, cycle):
+        beam = self.beams[b]
+        shadow = None if beam.adaptive else copy.deepcopy(beam.banks[1 - beam.live])
+        beam.marks.append((cycle, shadow, beam.adaptive))
+
+    def last_write(self, solve, b):
+        """Cycle of beam b's last shadow write in a solve, None when not fixed.
+
+        After beam 0 has left, beam 1's writes move earlier by an amount that
+        the specification leaves open.
+        """
+        start = solve.end_participants
+        if b == 1 and 0 in start and 0 not in solve.participants:
+            return None
+        return solve.end_cycle + LAST_WRITE[start][b]
+
+    def clear_adaptive(self, b, cycle):
+        """A clear of ADAPTIVE taken in cycle, before the beam turns manual.
+
+        The engine write in the cycle of the clear is made and none after it.
+        A result that was complete before the clear stays in the shadow, and a
+        pending automatic swap is dropped in either case.
+        """
+        beam = self.beams[b]
+        discard = beam.auto is not None
+        beam.auto = None
+        for solve in self.solves:
+            if solve.aborted or not solve.participants or b not in solve.participants:
+                continue
+            if solve.done_cycle is not None and cycle > solve.done_cycle:
+                continue
+            solve.left.append(b)
+            solve.leave_cycle = cycle
+            last = self.last_write(solve, b)
+            if last is None or cycle <= last:
+                solve.participants = [p for p in solve.participants if p != b]
+                discard = True
+                self.leave_shadow(b, solve, cycle, last)
+                self.shorten_solve(solve, cycle)
+        if discard:
+            self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, EVENT_DELAY)
+
+    def leave_shadow(self, b, solve, cycle, last):
+        """Shadow of a beam that leaves a solve in cycle, up to its last write.
+
+        The bank receives the 64 weights and then the scale with the TTD in the
+        last write (Weight solver, section Schedule), one write per cycle. A
+        beam that leaves one cycle before that write has every new weight and
+        the old scale and TTD, and one that leaves earlier holds each weight
+        either old or new.
+        """
+        beam = self.beams[b]
+        bank = beam.banks[1 - beam.live]
+        before = solve.before.get(b)
+        if before is None or last is not None and cycle >= last:
+            return
+        if last is None:
+            bank.forget()
+            return
+        bank.exponent = before.exponent
+        bank.shift = before.shift
+        bank.ttd = list(before.ttd)
+        if cycle == last - 1:
+            return
+        for i, new in enumerate(bank.weights):
+            old = before.weights[i]
+            if old is None:
+                bank.weights[i] = None
+            elif old != new:
+                olds = old if isinstance(old, tuple) else (old,)
+                bank.weights[i] = tuple(sorted(set(olds + (new,))))
 
     def beam_write(self, cycle, addr, data, access):
         b = addr // BEAM_BASE - 1
@@ -436,21 +529,12 @@ class Checker:
                     self.event(REG["AYB_INT_BEAM0_ARM_CANCEL"] + b, cycle, 24)
                 beam.armed = None
             if not adaptive and beam.adaptive:
-                discard = beam.auto is not None
-                beam.auto = None
-                for solve in self.solves:
-                    # writes stop from the cycle of the clear, so a write due in it is lost
-                    if solve.participants and b in solve.participants and \
-                            (solve.done_cycle is None or cycle <= solve.done_cycle):
-                        solve.participants = [p for p in solve.participants if p != b]
-                        solve.leave_cycle = cycle
-                        beam.banks[1 - beam.live].forget()
-                        discard = True
-                        self.shorten_solve(solve, cycle)
-                if discard:
-                    self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, 24)
+                self.clear_adaptive(b, cycle)
+            changed = adaptive != beam.adaptive
             beam.enable = data & 1
             beam.adaptive = adaptive
+            if changed:
+                self.mark(b, cycle)
             return
         if offset == REG["AYB_BEAM_ARM_HI"]:
             if not err:
@@ -477,6 +561,7 @@ class Checker:
             bank = beam.banks[1 - beam.live]
             if not full:
                 bank.forget()
+                self.mark(b, cycle)
                 return
             if offset == REG["AYB_BEAM_SHADOW_SCALE"]:
                 bank.exponent = s6(data)
@@ -487,6 +572,7 @@ class Checker:
                     bank.ttd[high + e] = data >> (4 * e) & 0xF
             else:
                 bank.weights[(offset - REG["AYB_BEAM_SHADOW_W"]) // 4] = data
+            self.mark(b, cycle)
             return
         if offset == REG["AYB_BEAM_CFG_COMMIT"]:
             if not (full and data & 1):
@@ -605,6 +691,7 @@ class Checker:
         beam.flips.append({"cycle": cycle, "position": position, "kind": kind, "solve": solve,
                            "late": late, "bank": beam.live,
                            "content": copy.deepcopy(beam.banks[beam.live])})
+        self.mark(b, cycle)
         self.event(REG["AYB_INT_BEAM0_SWAP"] + b, cycle, EVENT_DELAY)
         if late:
             self.event(REG["AYB_INT_BEAM0_LATE"] + b, cycle, EVENT_DELAY)
@@ -716,6 +803,7 @@ class Checker:
         solve.result = solver.solve(r_re, r_im, solve.loading, models, parts)
         for b in solve.participants:
             beam = self.beams[b]
+            solve.before[b] = copy.deepcopy(beam.banks[1 - beam.live])
             beam.banks[1 - beam.live].load(solve.result.beams[b])
             target = solve.end_position + solve.swap_offset
             ready = solve.end_cycle + LAST_WRITE[solve.end_participants][b]
@@ -962,7 +1050,8 @@ class Checker:
         the write phase by an amount that depends on when it left, so the value is
         then only checked against the range between the two sets' values. If no
         beam stayed, the last write may belong to a beam that left, and only the
-        upper end is checked.
+        upper end is checked, unless every beam left in or after the cycle of
+        its own last write, which then ends the count.
         """
         self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
         ranges = []
@@ -985,7 +1074,7 @@ class Checker:
                 low = SOLVE_CYCLES[now] if now else 0
                 high = SOLVE_CYCLES[start]
                 if not now:
-                    high = min(high, solve.leave_cycle - 1 - solve.end_cycle)
+                    low, high = self.left_count(solve, high)
                 ranges.append((low, high, f"for beams {list(start)} of which "
                                f"{list(now)} stayed"))
         expected = " or ".join(f"{low}" if low == high else f"{low} to {high}"
@@ -994,9 +1083,30 @@ class Checker:
         self.check(any(low <= seen <= high for low, high, _ in ranges),
                    f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected {expected} ({reasons})")
 
+    def left_count(self, solve, high):
+        """Latest count of a solve that every beam left.
+
+        The write in the cycle of a clear is made, so a beam that left in the
+        cycle of its own last write or later ends the count there, and one that
+        left within the 64 cycles before it had been written up to the clear.
+        """
+        end = solve.end_cycle
+        last = max(end + LAST_WRITE[solve.end_participants][b] for b in solve.end_participants)
+        if solve.leave_cycle >= last:
+            return last - end, last - end
+        if solve.leave_cycle >= last - 64:
+            return 0, min(high, solve.leave_cycle - end)
+        return 0, high
+
     def check_int_status(self, cycle, seen, epoch):
-        """Engine status bits whose events the model times, outside their windows."""
-        for bit in sorted({bit for bit, _, _ in epoch["int_events"]}):
+        """Engine status bits whose events the model times, outside their windows.
+
+        The swap, late and discard bits are checked even without an event,
+        because every swap and every discard comes from the model.
+        """
+        always = {REG[f"AYB_INT_BEAM0_{name}"] + b for name in ("SWAP", "LATE", "DISCARD")
+                  for b in range(2)}
+        for bit in sorted({bit for bit, _, _ in epoch["int_events"]} | always):
             clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1 and c < cycle]
             since = clears[-1] if clears else -1
             events = [(c, w) for b, c, w in epoch["int_events"] if b == bit]
@@ -1028,23 +1138,64 @@ class Checker:
         if b > 1:
             return
         beam = epoch["beams"][b]
-        flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
+        if offset == REG["AYB_BEAM_STATUS"]:
+            self.check_beam_status(b, cycle, seen, beam)
+            return
         if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
             return
-        content = flips[-1]["content"] if flips else Bank()
+        shadow_scale = REG["AYB_BEAM_SHADOW_SCALE"]
+        shadow_ttd = (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"])
+        shadow_w = REG["AYB_BEAM_SHADOW_W"] <= offset < REG["AYB_BEAM_LIVE_W"]
+        if offset == shadow_scale or offset in shadow_ttd or shadow_w:
+            marks = [m for m in beam.marks if m[0] is None or m[0] < cycle]
+            content = marks[-1][1]
+            if content is None:
+                return
+            base = REG["AYB_BEAM_SHADOW_W"]
+            where = "shadow"
+        else:
+            flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
+            content = flips[-1]["content"] if flips else Bank()
+            base = REG["AYB_BEAM_LIVE_W"]
+            shadow_scale = REG["AYB_BEAM_LIVE_SCALE"]
+            shadow_ttd = (REG["AYB_BEAM_LIVE_TTD_LO"], REG["AYB_BEAM_LIVE_TTD_HI"])
+            where = "live"
         expected = None
-        if REG["AYB_BEAM_LIVE_W"] <= offset < REG["AYB_BEAM_CFG_QW"]:
-            expected = content.weights[(offset - REG["AYB_BEAM_LIVE_W"]) // 4]
-        elif offset == REG["AYB_BEAM_LIVE_SCALE"] and content.exponent is not None:
-            expected = (content.shift & 0x3F) << 8 | (content.exponent & 0x3F)
-        elif offset in (REG["AYB_BEAM_LIVE_TTD_LO"], REG["AYB_BEAM_LIVE_TTD_HI"]):
-            high = 8 if offset == REG["AYB_BEAM_LIVE_TTD_HI"] else 0
-            if all(t is not None for t in content.ttd):
-                expected = sum(content.ttd[high + e] << (4 * e) for e in range(8))
+        if base <= offset < base + 0x100:
+            expected = content.weights[(offset - base) // 4]
+        elif offset == shadow_scale:
+            expected = content.scale_word()
+        elif offset in shadow_ttd:
+            expected = content.ttd_word(offset == shadow_ttd[1])
         if expected is None:
             return
-        self.check(seen == expected, f"beam {b} read 0x{offset:03x} in cycle {cycle}: "
-                   f"0x{seen:08x}, expected 0x{expected:08x} from the model")
+        allowed = expected if isinstance(expected, tuple) else (expected,)
+        text = " or ".join(f"0x{value:08x}" for value in allowed)
+        self.check(seen in allowed, f"beam {b} read 0x{offset:03x} ({where}) in cycle {cycle}: "
+                   f"0x{seen:08x}, expected {text} from the model")
+
+    def check_beam_status(self, b, cycle, seen, beam):
+        """LIVE, AUTO and HOST_OWNS of BEAM_STATUS away from swaps and mode changes.
+
+        A manual beam never has an automatic swap pending, and the host owns
+        the shadow exactly while ADAPTIVE is clear.
+        """
+        marks = [m for m in beam.marks if m[0] is None or m[0] < cycle]
+        adaptive = marks[-1][2]
+        changes = [now[0] for before, now in zip(beam.marks, beam.marks[1:]) if now[2] != before[2]]
+        near_mode = any(abs(c - cycle) <= STATE_WINDOW for c in changes)
+        host = seen >> 4 & 1
+        self.check(host == (not adaptive), f"beam {b} BEAM_STATUS read in cycle {cycle}: "
+                   f"HOST_OWNS {host}, expected {int(not adaptive)}")
+        if not adaptive and not near_mode:
+            self.check(not seen >> 2 & 1, f"beam {b} BEAM_STATUS read in cycle {cycle}: AUTO set "
+                       f"on a manual beam")
+        if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
+            return
+        flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
+        live = flips[-1]["bank"] if flips else 0
+        self.check((seen & 1) == live, f"beam {b} BEAM_STATUS read in cycle {cycle}: LIVE "
+                   f"{seen & 1}, expected {live} from the swaps")
 
 
 def combine(x_re, x_im, positions, bank):

@@ -994,8 +994,12 @@ class StreamModel:
         return any(s + HOLD_FROM <= cycle < s + SHADOW_HOLD for s in beam.swaps[-4:])
 
     def taken_range(self, access, err, err_open):
-        """First and last cycle in which the access may be taken, and its class."""
-        first = access["first"]
+        """First and last cycle in which the access may be taken, and its class.
+
+        The port opens in the second cycle out of reset, so every rule starts
+        from that cycle for an access whose first access cycle is the first one.
+        """
+        first = max(access["first"], self.release_cycle + 1)
         kind, unit, offset = decode(access["addr"])
         beam = self.beams[unit] if kind == "beam" else None
         clear_end = self.release_cycle + RAM_CLEAR
@@ -1028,12 +1032,15 @@ class StreamModel:
         first_ok, last_ok, kind = self.taken_range(access, err, err_open)
         lag = access["done"] - cycle
         waits = access["done"] - access["first"]
+        opening = access["first"] == self.release_cycle
+        if opening:
+            self.cover["access_first_cycle"] += 1
         if kind == "register" and not access["write"]:
             kind = "read" if lag == 2 else "register"
         self.figure(f"apb_wait_{kind}", waits)
         where = "at once" if first_ok == last_ok == access["first"] else \
             f"in cycle {first_ok}" if first_ok == last_ok else f"in cycles {first_ok} to {last_ok}"
-        self.check(first_ok <= cycle <= last_ok and waits <= WAITS_MAX.get(kind, 2),
+        self.check(first_ok <= cycle <= last_ok and waits <= WAITS_MAX.get(kind, 2) + opening,
                    f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
                    f"(first access cycle {access['first']}) taken in cycle {cycle} and completed "
                    f"in cycle {access['done']} after {waits} wait states, expected to be taken "
@@ -1125,8 +1132,6 @@ class StreamModel:
                 self.figure("reset_release", cycle)
                 self.release_cycle = cycle
                 was_reset = False
-                if cycle in log.taken and log.taken[cycle]["first"] == cycle:
-                    self.cover["access_first_cycle"] += 1
                 if log.lanes.get(cycle, (0, 0))[0] == 0xFFFF:
                     self.cover["beat_first_cycle"] += 1
             self.counter_history.append(self.counter)
