@@ -185,6 +185,12 @@ cycle that the specification gives for the access:
   the engine has run, because the model does not know when a waiting commit
   starts).
 
+The port opens in the second cycle out of reset. For an access whose first
+access cycle is the first cycle out of reset, both models apply these rules from
+the second cycle, so a register access there has two wait states and a
+weight-bank read three. A CFG_QW or CFG_C access in that cycle still waits for
+the end of the clear, with no wait state added.
+
 An access taken in a reset cycle is an error. The adaptive checker applies the
 same rule to refused and register accesses and the bounds of the other classes,
 because it does not model the shadow holds. Each run prints the range of wait
@@ -248,6 +254,9 @@ Checkers
        including the cycle between the two release edges
    * - ``a_no_ready_first_cycle``
      - PREADY is low in the first access cycle
+   * - ``a_port_opens_late``
+     - PREADY is low in the first two cycles out of reset, because no access
+       is taken before the second
    * - ``a_response_quiet``
      - PSLVERR and PRDATA are zero in every cycle without PREADY
    * - ``a_wait_bound``
@@ -453,6 +462,8 @@ data, solves it with the bit-accurate solver model (``solver.py``, written from
 Cholesky solve (``lcmv.py``), and checks:
 
 * live weights, scale and TTD read back over APB, bit-exact against the model,
+* the shadow read back while the host owns it, bit-exact against the model, and
+  BEAM_STATUS.LIVE, HOST_OWNS and AUTO (clear on a manual beam),
 * the beat of every automatic swap, on time or late, with no tolerance (see
   below),
 * every output sample of both beams against the banks that the expected swaps
@@ -462,7 +473,8 @@ Cholesky solve (``lcmv.py``), and checks:
 * each constraint within |c_j^H w - f_j| <= 2^(E - 8),
 * adaptation time (window end to new weights live) at most 14,400 clocks, and
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
-* SOLVE_STATUS, WIN_END and the engine interrupt bits.
+* SOLVE_STATUS, WIN_END and the engine interrupt bits, and the SWAP, LATE and
+  DISCARD bits of both beams also when the model expects no event.
 
 The end of a solve is timed at the cycle that SOLVE_CYCLES counts to, from the
 specified value of the beams taking part. A read of SOLVE_STATUS, SOLVE_CYCLES or
@@ -645,9 +657,20 @@ the number of expectations that held.
      - a reset with no traffic, then three resets in mid-traffic with arms, sticky
        bits and ``irq`` set and an access in flight (register, CFG_QW write in its
        wait states, CFG_C read); after each, a write whose first access cycle is
-       the first cycle out of reset, completing one cycle later, with a valid
+       the first cycle out of reset, completing two cycles later, with a valid
        beat in that cycle, and every register read back
      - first access cycle
+   * - ``reset_first``
+     - 1, 2
+     - three quiet resets, three in mid-traffic with arms pending and a CAL
+       write in flight, and three 2,500 cycles into a solve with a CFG_C read in
+       flight. After each, one access whose first access cycle is the first,
+       second or third cycle out of reset: a BEAM_CTRL write, a LIVE_W read or
+       a refused VERSION write, each kind once at each cycle over the three
+       contexts. Expected completion 2, 1 and 1 wait states after the first
+       access cycle for the write and the refused write, and 3, 2 and 2 for the
+       read, PSLVERR only on the refused write
+     - completion cycle
    * - ``reset_solve``
      - 1, 2
      - a reset 2,500 cycles into the solve of a SINGLE window, asserted inside a
@@ -797,7 +820,22 @@ stimulus only. The streaming tests are checked by the streaming model and the
      - 1
      - beam 0 solving alone with a swap offset of 0. ADAPTIVE cleared in the
        cycle of the last shadow write and one cycle after it, ABORT one cycle
-       after it and nine cycles before it, one SINGLE window each
+       after it and nine cycles before it, one SINGLE window each. The shadow is
+       read back after each clear
+   * - ``adapt_clear_alone``
+     - 1
+     - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
+       the beam's own last shadow write, one SINGLE window each. Beam 0 solving
+       alone with a swap offset of 0, so its late swap is due on the beat of that
+       cycle, and beam 1 solving alone with its swap sample's beat four cycles
+       after its last write. After each solve the shadow, the live bank,
+       BEAM_STATUS and INT_STATUS are read back
+   * - ``adapt_clear_both``
+     - 1
+     - the same with both beams taking part. Beam 0 is cleared around its own
+       last write (13,165 clocks) with a swap offset of 0, and beam 1 around the
+       last write of the solve (13,231 clocks) with both swap samples' beats
+       four cycles after it. The other beam's swap is collected each time
    * - ``adapt_meet_write``
      - 1
      - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
@@ -868,8 +906,17 @@ before:
   accepted both one beat later, as the weight bank did before its fix.
 * The adaptive checker now also expects the SWAP and LATE interrupts of every swap
   that it places, manual or automatic.
-* A clear of ADAPTIVE taken in the cycle of the beam's last shadow write stops
-  that write. If no beam stays, SOLVE_CYCLES then counts to an earlier cycle.
+* A clear of ADAPTIVE makes the engine write in its own cycle and none after it.
+  A clear in the cycle of the beam's last shadow write leaves the whole result
+  in the shadow, with no swap and with BEAMb_DISCARD. One cycle earlier, the
+  shadow holds every new weight and the old scale and TTD, because the bank
+  receives the weights first and the scale with the TTD last (*Weight solver*,
+  section Schedule). Earlier still, each weight may be old or new. A clear
+  after the last write leaves the result and the beam in the solve, drops a
+  pending swap with BEAMb_DISCARD, and sets nothing once the swap has been
+  made. If no beam stays, SOLVE_CYCLES counts to the last write that was made.
+  The checker first stopped the write in the cycle of the clear, as the
+  specification then said.
 * The configuration point of a window start is the cycle of its start beat. The
   adaptive checker placed it one cycle later.
 

@@ -4,6 +4,7 @@
 // exact cycle. The streams have no gaps unless a test makes one.
 
 localparam int MEET_SOLVE_BEAM0 = 13165;  // SOLVE_CYCLES of beam 0 taking part alone
+localparam int MEET_SOLVE_BEAM1 = 13167;  // SOLVE_CYCLES of beam 1 taking part alone
 localparam int MEET_SOLVE_BOTH = 13231;  // SOLVE_CYCLES of both beams taking part
 localparam int MEET_END_BEATS = AYB_SNAP_PERIOD * (AYB_WIN_SNAPS - 1);  // start to end beat
 localparam int MEET_POINT_INTERVAL = 470;  // next start beat 595 cycles after a beam 0 solve
@@ -312,7 +313,9 @@ endtask
 
 // LEAVING OR ABORTING AT THE LAST SHADOW WRITE
 // With a zero offset the swap is late and falls on the beat in the cycle of the
-// last write. Beam 0 solves alone, so that write is its own.
+// last write. Beam 0 solves alone, so that write is its own. A clear in that
+// cycle keeps the write and stops the swap, and one a cycle later comes after
+// the swap.
 task automatic test_adapt_meet_last();
   longint last;
   max_cycles = 140000;
@@ -345,8 +348,68 @@ task automatic test_adapt_meet_last();
     end
     tick(64);
     adapt_read_bank(0, 1'b1);
+    if (round < 2) adapt_read_bank(0, 1'b0);
     rd_only(AYB_REG_INT_STATUS);
   end
+  tick(100);
+endtask
+
+// CLEARING ADAPTIVE AROUND A BEAM'S LAST SHADOW WRITE
+// One SINGLE window per round, with the clear taken one cycle before, in or
+// one cycle after the cycle of the beam's own last shadow write. The shadow,
+// the live bank, BEAM_STATUS and INT_STATUS are read back once the solve and
+// every swap it may cause are over, and the other beam's swap is collected.
+task automatic meet_clear_round(logic [1:0] adaptive, int beam, int last_write, int offset,
+                                int swap_offset);
+  logic [1:0] stay = adaptive & ~(2'b01 << beam);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) adapt_mode(b, adaptive[b]);
+  wr(AYB_REG_SWAP_OFFSET, 32'(swap_offset));
+  wr(AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
+  meet_engine_start(1'b0);
+  meet_write(meet_end_cycle(0, 0) + longint'(last_write + offset), beam_addr(beam, AYB_BEAM_CTRL),
+             32'h1);
+  measure($sformatf(
+          "beams %b adaptive, swap offset %0d: beam %0d made manual %0d cycles after its last shadow write",
+          adaptive,
+          swap_offset,
+          beam,
+          offset
+          ));
+  tick(40);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(beam_addr(beam, AYB_BEAM_STATUS));
+  adapt_wait_solve();
+  tick(64);
+  adapt_read_bank(beam, 1'b0);
+  adapt_read_bank(beam, 1'b1);
+  if (stay != 2'b00) adapt_collect(stay);
+  rd_only(AYB_REG_INT_STATUS);
+endtask
+
+// Each beam solving alone. Beam 0 has a zero offset, so its swap is due on the
+// beat in the cycle of its last write. Beam 1 has its swap sample's beat four
+// cycles after its last write, so a clear one cycle after the write finds the
+// swap pending.
+task automatic test_adapt_clear_alone();
+  int offsets[3] = '{-1, 0, 1};
+  max_cycles = 220000;
+  adapt_setup("adapt_i1", "main", 2'b00, 0);
+  for (int n = 0; n < 3; n++) meet_clear_round(2'b01, 0, MEET_SOLVE_BEAM0, offsets[n], 0);
+  for (int n = 0; n < 3; n++)
+    meet_clear_round(2'b10, 1, MEET_SOLVE_BEAM1, offsets[n], 2 * (MEET_SOLVE_BEAM1 + 4));
+  tick(100);
+endtask
+
+// Both beams taking part. Beam 0 is cleared around its own last write, which
+// comes before beam 1's, with a zero offset. Beam 1 is cleared around the last
+// write of the solve, with both swap samples' beats four cycles after it.
+task automatic test_adapt_clear_both();
+  int offsets[3] = '{-1, 0, 1};
+  max_cycles = 220000;
+  adapt_setup("adapt_i1", "main", 2'b00, 0);
+  for (int n = 0; n < 3; n++) meet_clear_round(2'b11, 0, MEET_SOLVE_BEAM0, offsets[n], 0);
+  for (int n = 0; n < 3; n++)
+    meet_clear_round(2'b11, 1, MEET_SOLVE_BOTH, offsets[n], 2 * (MEET_SOLVE_BOTH + 4));
   tick(100);
 endtask
 

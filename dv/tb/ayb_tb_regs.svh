@@ -1010,28 +1010,74 @@ task automatic test_int_engine();
 endtask
 
 // RESET ALONE AND IN MID-TRAFFIC
-task automatic reg_release_and_access(int low_cycles, bit traffic_after);
+// After the release, an access whose first access cycle is the first, second or
+// third cycle out of reset, with a lane beat in the first one. The APB port
+// opens in the second cycle, so an access that starts in the first one has one
+// wait state more than its class.
+localparam int REG_FIRST_WRITE = 0;  // register write, BEAM_CTRL of beam 0
+localparam int REG_FIRST_BANK_READ = 1;  // weight-bank read, LIVE_W of beam 1
+localparam int REG_FIRST_REFUSED = 2;  // write to a read-only register
+localparam int REG_FIRST_KINDS = 3;
+
+task automatic reg_release_and_access(int low_cycles, bit traffic_after, int delay = 0,
+                                      int kind = REG_FIRST_WRITE);
   longint first;
+  logic [15:0] addr;
   logic [31:0] data;
-  bit err;
-  int waits;
+  bit write, refused, err;
+  int waits, expected_waits;
+  string what;
+  case (kind)
+    REG_FIRST_BANK_READ: begin
+      write = 1'b0;
+      addr = beam_addr(1, AYB_BEAM_LIVE_W + 16'h3C);
+      refused = 1'b0;
+      expected_waits = REG_READ_WAITS;
+      what = "LIVE_W read";
+    end
+    REG_FIRST_REFUSED: begin
+      write = 1'b1;
+      addr = AYB_REG_VERSION;
+      refused = 1'b1;
+      expected_waits = REG_WAITS;
+      what = "VERSION write";
+    end
+    default: begin
+      write = 1'b1;
+      addr = beam_addr(0, AYB_BEAM_CTRL);
+      refused = 1'b0;
+      expected_waits = REG_WAITS;
+      what = "BEAM_CTRL write";
+    end
+  endcase
+  if (delay == 0) expected_waits++;
+
   tick(low_cycles);
   rst_n <= 1'b1;
   tick(1);
-  // the access phase and the first lane beat fall in the first cycle out of reset
   #(DRIVE_DELAY / 2);
   first = cycle + 1;
   if (traffic_after) stream_on = 1'b1;
-  reg_xfer(1'b1, beam_addr(0, AYB_BEAM_CTRL), 32'h1, 4'hF, 3'b001, data, err, waits);
-  reg_expect(!err && setup_cycle + 1 == first && apb_done_cycle == first + REG_WAITS, $sformatf(
-             "write in the first cycle out of reset: pslverr %0d, completed in cycle %0d, not %0d",
+  if (delay > 0) begin
+    tick(delay);
+    #(DRIVE_DELAY / 2);
+  end
+  reg_xfer(write, addr, 32'h1, write ? 4'hF : 4'h0, 3'b001, data, err, waits);
+  reg_expect(err == refused && setup_cycle + 1 == first + delay &&
+             apb_done_cycle == first + delay + expected_waits, $sformatf(
+             "%s starting in cycle %0d out of reset: pslverr %0d, completed in cycle %0d, not %0d",
+             what,
+             delay + 1,
              err,
              apb_done_cycle,
-             first + REG_WAITS
+             first + delay + expected_waits
              ));
   measure($sformatf(
-          "first access after reset completes in cycle %0d, lanes valid %04h",
-          apb_done_cycle,
+          "%s starting in cycle %0d out of reset completes in cycle %0d (%0d wait states), lanes valid %04h",
+          what,
+          delay + 1,
+          apb_done_cycle - first + 1,
+          waits,
           elem_valid
           ));
 endtask
@@ -1084,6 +1130,82 @@ task automatic test_reset_alone();
     stream_on = 1'b0;
     reg_read_all(round == 0);
   end
+  reg_summary();
+endtask
+
+// ACCESS IN THE FIRST THREE CYCLES OUT OF RESET
+// A quiet reset, a reset in mid-traffic and a reset in mid-solve, three times
+// each. After every reset one access starts in the first, second or third cycle
+// out of reset, and over the three contexts each kind of access meets each of
+// the three cycles once.
+task automatic test_reset_first();
+  logic [31:0] data;
+  longint unsigned start;
+  source_kind  = SRC_RANDOM;
+  random_bits  = 15;
+  gap_permille = 0;
+
+  // quiet
+  for (int delay = 0; delay < 3; delay++) begin
+    reg_scramble();
+    tick(20);
+    #(HALF_PERIOD / 3);
+    rst_n = 1'b0;
+    reg_release_and_access(3 + delay, 1'b0, delay, delay % REG_FIRST_KINDS);
+    tick(20);
+    rd_only(AYB_REG_COUNTER_LO);
+    reg_read_all(1'b0);
+  end
+
+  // mid-traffic, with arms pending and an access in flight
+  for (int delay = 0; delay < 3; delay++) begin
+    for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+      load_shadow(b, 14, 19, 1'b1);
+      arm(b, tb_count + 64'(40 + b));
+      enable_beam(b, 1'b1);
+    end
+    stream_on = 1'b1;
+    tick(30 + 5 * delay);
+    fork
+      wr(elem_addr(delay, AYB_ELEM_CAL), rng.bits32());
+      begin
+        tick(1);
+        #(HALF_PERIOD / 3);
+        rst_n = 1'b0;
+      end
+    join
+    reg_release_and_access(2, 1'b1, delay, (delay + 1) % REG_FIRST_KINDS);
+    tick(30);
+    rd_only(AYB_REG_INT_STATUS);
+    rd_only(AYB_REG_COUNTER_LO);
+    stream_on = 1'b0;
+    tick(30);
+  end
+
+  // mid-solve, with a constraint read in flight
+  for (int delay = 0; delay < 3; delay++) begin
+    reg_engine_setup();
+    reg_single(start);
+    reg_wait_window_end(start);
+    tick(2500);
+    reg_read(AYB_REG_ENGINE_STATUS, data);
+    reg_expect(data[3:0] != 4'h0, $sformatf("ENGINE_STATUS 0x%08h in the solve", data));
+    fork
+      rd_only(beam_addr(0, AYB_BEAM_CFG_C + 16'(8 * delay)));
+      begin
+        tick(1);
+        #(HALF_PERIOD / 3);
+        rst_n = 1'b0;
+      end
+    join
+    reg_release_and_access(2, 1'b1, delay, (delay + 2) % REG_FIRST_KINDS);
+    tick(30);
+    rd_only(AYB_REG_COUNTER_LO);
+    rd_only(AYB_REG_ENGINE_STATUS);
+    rd_only(AYB_REG_INT_STATUS);
+  end
+  stream_on = 1'b0;
+  tick(30);
   reg_summary();
 endtask
 

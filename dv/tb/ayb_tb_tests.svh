@@ -588,6 +588,7 @@ task automatic run_test(string name);
     "int_engine": test_int_engine();
     "reset_alone": test_reset_alone();
     "reset_solve": test_reset_solve();
+    "reset_first": test_reset_first();
     "abort_engine": test_abort_engine();
     "round_floor": test_round_floor();
     "scale_strobe": test_scale_strobe();
@@ -608,6 +609,8 @@ task automatic run_test(string name);
     "adapt_meet_done": test_adapt_meet_done();
     "adapt_meet_point": test_adapt_meet_point();
     "adapt_meet_solve_end": test_adapt_meet_solve_end();
+    "adapt_clear_alone": test_adapt_clear_alone();
+    "adapt_clear_both": test_adapt_clear_both();
     default: begin
       bit known;
       run_adaptive_test(name, known);
