@@ -317,7 +317,6 @@ module ayb_regs_formal (
       .reg_align         (),
       .reg_beam_enable   (),
       .reg_beam_adaptive (),
-      .reg_adaptive_clear(),
       .reg_win_interval  (),
       .reg_swap_offset   (),
       .reg_loading       (),

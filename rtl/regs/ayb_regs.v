@@ -19,7 +19,6 @@ module ayb_regs (
     output wire [ 95:0] reg_align,
     output reg  [  1:0] reg_beam_enable,
     output reg  [  1:0] reg_beam_adaptive,
-    output wire [  1:0] reg_adaptive_clear,
     output reg  [  9:0] reg_win_interval,
     output reg  [ 14:0] reg_swap_offset,
     output reg  [ 31:0] reg_loading,
@@ -321,13 +320,6 @@ module ayb_regs (
   endgenerate
 
   // BEAM CONTROL
-  // The solver stops its shadow writes in the cycle in which ADAPTIVE is
-  // cleared, so the clear is also passed on before the register takes it.
-  wire adaptive_clear = wr_beam_ctrl & beam_ctrl_old[AYB_BEAM_ADAPTIVE_BIT] &
-      ~beam_ctrl_new[AYB_BEAM_ADAPTIVE_BIT];
-
-  assign reg_adaptive_clear = {adaptive_clear & beam_index, adaptive_clear & ~beam_index};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_beam_enable   <= 2'b00;

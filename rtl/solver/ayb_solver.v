@@ -7,7 +7,6 @@ module ayb_solver (
     input  wire          reg_abort,
     input  wire [  31:0] reg_loading,
     input  wire [   1:0] reg_beam_adaptive,
-    input  wire [   1:0] reg_adaptive_clear,
     // HOST PORT
     input  wire          reg_sol_sel,
     input  wire          reg_sol_write,
@@ -161,7 +160,6 @@ module ayb_solver (
       .reg_run           (reg_run),
       .reg_abort         (reg_abort),
       .reg_beam_adaptive (reg_beam_adaptive),
-      .reg_adaptive_clear(reg_adaptive_clear),
       .cov_win_start     (cov_win_start),
       .cov_win_end_s2    (cov_win_end_s2),
       .cov_win_ready     (cov_win_ready),

@@ -5,7 +5,6 @@ module ayb_solver_ctrl (
     input  wire        reg_run,
     input  wire        reg_abort,
     input  wire [ 1:0] reg_beam_adaptive,
-    input  wire [ 1:0] reg_adaptive_clear,
     input  wire        cov_win_start,
     input  wire        cov_win_end_s2,
     input  wire        cov_win_ready,
@@ -119,8 +118,9 @@ module ayb_solver_ctrl (
   assign eng_idle = !ctl_run_armed && !cov_window_active && !ctl_end_pending &&
       (ctl_state == ST_IDLE || ctl_state == ST_READY);
   assign sol_writing = wr_writing;
-  // a clear of ADAPTIVE stops the writes of its beam in its own cycle
-  assign ctl_part = ctl_part_q & ~reg_adaptive_clear;
+  // A cleared ADAPTIVE stops its beam from the cycle after the clear, taken from
+  // the register and not the APB decode, which would reach the bank write enable.
+  assign ctl_part = ctl_part_q & reg_beam_adaptive;
 
   // RANGE CHECK
   // E = e - 62 must lie in -32..31 and SH - E in 0..47.
@@ -147,7 +147,7 @@ module ayb_solver_ctrl (
 
   always @(*) begin
     for (b = 0; b < 2; b = b + 1) begin
-      if (!ctl_part_q[b]) cause[b] = AYB_CAUSE_NONE;
+      if (!ctl_part[b]) cause[b] = AYB_CAUSE_NONE;
       else if (shared_fault) cause[b] = AYB_CAUSE_SHARED;
       else if (gram_fault[b]) cause[b] = AYB_CAUSE_GRAM_PIVOT;
       else if (beam_nf[b]) cause[b] = AYB_CAUSE_NONFINITE;
@@ -215,7 +215,7 @@ module ayb_solver_ctrl (
 
       // Participation is latched at the window end and dropped when a beam
       // stops being adaptive.
-      ctl_part_q <= ctl_part & reg_beam_adaptive;
+      ctl_part_q <= ctl_part;
       if (cov_win_start) begin
         ctl_point_pending <= 1'b1;
       end

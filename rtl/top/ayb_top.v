@@ -34,7 +34,6 @@ module ayb_top (
   wire [  95:0] reg_align;
   wire [   1:0] reg_beam_enable;
   wire [   1:0] reg_beam_adaptive;
-  wire [   1:0] reg_adaptive_clear;
   wire [   9:0] reg_win_interval;
   wire [  14:0] reg_swap_offset;
   wire [  31:0] reg_loading;
@@ -253,7 +252,6 @@ module ayb_top (
       .reg_abort         (reg_abort),
       .reg_loading       (reg_loading),
       .reg_beam_adaptive (reg_beam_adaptive),
-      .reg_adaptive_clear(reg_adaptive_clear),
       .reg_sol_sel       (reg_sol_sel),
       .reg_sol_write     (reg_sol_write),
       .reg_sol_addr      (reg_sol_addr),
@@ -310,7 +308,6 @@ module ayb_top (
       .reg_align         (reg_align),
       .reg_beam_enable   (reg_beam_enable),
       .reg_beam_adaptive (reg_beam_adaptive),
-      .reg_adaptive_clear(reg_adaptive_clear),
       .reg_win_interval  (reg_win_interval),
       .reg_swap_offset   (reg_swap_offset),
       .reg_loading       (reg_loading),

@@ -61,7 +61,6 @@ module tb_solver;
       .reg_abort         (reg_abort),
       .reg_loading       (reg_loading),
       .reg_beam_adaptive (reg_beam_adaptive),
-      .reg_adaptive_clear(2'b00),
       .reg_sol_sel       (reg_sol_sel),
       .reg_sol_write     (reg_sol_write),
       .reg_sol_addr      (reg_sol_addr),
