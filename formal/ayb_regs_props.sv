@@ -112,6 +112,23 @@ module ayb_regs_props (
     end
   end
 
+  // PORT OPENING
+  // Nothing is taken in the first cycle out of reset, so the second has no
+  // response and no new setting.
+  always @(*) begin
+    if (rst_n && !f_rst_n_q) begin
+      assert (!reg_wb_sel);
+      assert (!reg_sol_sel);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f_ok && !$past(f_rst_n_q)) begin
+      assert (!pready);
+      assert (settings == $past(settings));
+    end
+  end
+
   // HOST PORTS
   // A forwarded request carries the APB request, is made only in a cycle that
   // has not been answered, and holds still until its unit answers.
@@ -151,7 +168,7 @@ module ayb_regs_props (
   // they are taken. A unit's read completes one cycle later with the data the
   // unit registered.
   always @(posedge clk) begin
-    if (f_ok && $past(f_access && !pready && !fetch && !f_port_sel)) begin
+    if (f_ok && $past(f_rst_n_q && f_access && !pready && !fetch && !f_port_sel)) begin
       assert (pready);
     end
     if (f_ok && $past((f_wb_answer || f_sol_answer) && !f_wb_fetch && !f_sol_fetch)) begin
@@ -270,15 +287,17 @@ module ayb_regs_formal (
 
   // The block leaves reset in the cycle that begins at the second rising edge
   // with the raw reset high. A register read whose first access cycle is that
-  // cycle completes in the next one.
+  // cycle is taken in the next one and completes in the one after.
   wire f_out = rst_n && f_high == 2'b11;
   reg  f_out_q = 1'b0;
   reg  f_first_read_q = 1'b0;
+  reg  f_first_read_qq = 1'b0;
 
   always @(posedge clk) begin
     f_out_q <= f_out;
     f_first_read_q <= f_out && !f_out_q && psel && penable && !pwrite &&
         paddr[15:2] == AYB_REG_ID[15:2];
+    f_first_read_qq <= f_out && f_first_read_q;
   end
 
   always @(*) begin
@@ -289,6 +308,9 @@ module ayb_regs_formal (
       assert (rst_sync_n);
     end
     if (f_out && f_first_read_q) begin
+      assert (!pready);
+    end
+    if (f_out && f_first_read_qq) begin
       assert (pready && !pslverr && prdata == AYB_ID_VALUE);
     end
   end

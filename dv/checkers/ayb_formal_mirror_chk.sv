@@ -482,6 +482,8 @@ module ayb_regs_mirror_chk (
   logic mir_fetch_q;
   logic mir_fetch_wb_q;
   logic mir_pready_q;
+  logic mir_settled_q;  // from the second cycle out of reset
+  logic mir_second_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,7 +500,7 @@ module ayb_regs_mirror_chk (
       mir_settings_q    <= settings;
       mir_write_taken_q <= mir_access && pwrite && !pready && !mir_port_sel;
       mir_open_q        <= mir_access && !pready;
-      mir_local_q       <= mir_access && !pready && !fetch && !mir_port_sel;
+      mir_local_q       <= mir_settled_q && mir_access && !pready && !fetch && !mir_port_sel;
       mir_reply_q       <= (mir_wb_answer || mir_sol_answer) && !mir_wb_fetch && !mir_sol_fetch;
       mir_reply_err_q   <= mir_answer_err;
       mir_fetch_q       <= mir_wb_fetch || mir_sol_fetch;
@@ -509,11 +511,14 @@ module ayb_regs_mirror_chk (
 
   // RESET
   // Reset values are not compared here, so the first cycle after reset is skipped.
-  logic mir_settled_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mir_settled_q <= 1'b0;
-    else mir_settled_q <= 1'b1;
+    if (!rst_n) begin
+      mir_settled_q <= 1'b0;
+      mir_second_q  <= 1'b0;
+    end else begin
+      mir_settled_q <= 1'b1;
+      mir_second_q  <= !mir_settled_q;
+    end
   end
 
   // Checked from the second clock in reset, because with random power-up state
@@ -524,6 +529,14 @@ module ayb_regs_mirror_chk (
 
   a_no_ready_after_release :
   assert property (@(posedge clk) rst_n && !mir_settled_q |-> !pready);
+
+  // PORT OPENING
+  a_closed_after_release :
+  assert property (@(posedge clk) rst_n && !mir_settled_q |-> !reg_wb_sel && !reg_sol_sel);
+
+  a_nothing_taken_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mir_second_q |-> !pready && settings == mir_settings_q);
 
   // RESPONSE FROM FLOPS
   a_err_with_ready :
@@ -619,18 +632,21 @@ module ayb_reset_mirror_chk (
   logic [1:0] mir_high;  // raw reset high at the last two edges
   logic mir_out_q;
   logic mir_first_read_q;
+  logic mir_first_read_qq;
   wire mir_out = rst_n && mir_high == 2'b11;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mir_high         <= 2'b00;
-      mir_out_q        <= 1'b0;
-      mir_first_read_q <= 1'b0;
+      mir_high          <= 2'b00;
+      mir_out_q         <= 1'b0;
+      mir_first_read_q  <= 1'b0;
+      mir_first_read_qq <= 1'b0;
     end else begin
       mir_high <= {mir_high[0], 1'b1};
       mir_out_q <= mir_out;
       mir_first_read_q <= mir_out && !mir_out_q && psel && penable && !pwrite &&
           paddr[15:2] == AYB_REG_ID[15:2];
+      mir_first_read_qq <= mir_out && mir_first_read_q;
     end
   end
 
@@ -644,9 +660,14 @@ module ayb_reset_mirror_chk (
   a_pready_after_release :
   assert property (@(posedge clk) mir_clocked && pready |-> mir_out);
 
+  // The port opens one cycle after the block leaves reset, so the access is
+  // taken in the second cycle out and completes in the third.
+  a_first_access_waits :
+  assert property (@(posedge clk) mir_out && mir_first_read_q |-> !pready);
+
   a_first_access_completes :
   assert property (@(posedge clk)
-      mir_out && mir_first_read_q |-> pready && !pslverr && prdata == AYB_ID_VALUE);
+      mir_out && mir_first_read_qq |-> pready && !pslverr && prdata == AYB_ID_VALUE);
 
 endmodule
 

@@ -45,6 +45,8 @@ module ayb_regs_chk (
   logic access;
   logic done;
   logic open_q;
+  logic port_open_q;  // the port opens one cycle after reset
+  logic seen_q;  // access already open while the port was
   logic first_access;
   logic local_first;
   logic local_write_q;
@@ -66,15 +68,20 @@ module ayb_regs_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
+      port_open_q <= 1'b0;
+      seen_q <= 1'b0;
       local_write_q <= 1'b0;
     end else begin
       open_q <= access && !pready;
+      port_open_q <= 1'b1;
+      seen_q <= access && !pready && port_open_q;
       local_write_q <= access && !pready && pwrite && !reg_wb_sel && !reg_sol_sel;
     end
   end
 
+  // An access that starts in the first cycle out of reset is taken in the second.
   assign first_access = access && !open_q;
-  assign local_first = first_access && !reg_wb_sel && !reg_sol_sel;
+  assign local_first = access && port_open_q && !seen_q && !reg_wb_sel && !reg_sol_sel;
   assign local_write = done && pwrite && !pslverr && local_write_q;
   assign word_addr = {paddr[15:2], 2'b00};
   assign elem_write = local_write && word_addr >= AYB_REG_ELEM_BASE &&
@@ -110,6 +117,9 @@ module ayb_regs_chk (
   assert property (@(posedge clk) !rst_n |=> !rst_n |-> !irq);
   a_no_port_sel_in_reset :
   assert property (@(posedge clk) !rst_n |-> !reg_wb_sel && !reg_sol_sel);
+  a_port_closed_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !port_open_q |-> !reg_wb_sel && !reg_sol_sel);
 
   // APB RESPONSE
   a_no_ready_first_cycle :

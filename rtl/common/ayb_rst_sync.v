@@ -5,20 +5,19 @@ module ayb_rst_sync (
     output wire rst_sync_n
 );
 
-  // Waiver: the second flop is the reset of the whole block, so it is flopped
-  // here and used as an asynchronous reset elsewhere by design.
-  /* verilator lint_off SYNCASYNCNET */
-  reg [1:0] sync_q;
-  /* verilator lint_on SYNCASYNCNET */
+  reg sync_first_q;
+  reg sync_second_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= 2'b00;
+      sync_first_q  <= 1'b0;
+      sync_second_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      sync_first_q  <= 1'b1;
+      sync_second_q <= sync_first_q;
     end
   end
 
-  assign rst_sync_n = sync_q[1];
+  assign rst_sync_n = sync_second_q;
 
 endmodule

@@ -124,8 +124,9 @@ module ayb_regs (
   // masked in those cycles to keep it from being taken twice.
   reg apb_fetch_q;  // read data of a unit arrives
   reg apb_fetch_wb_q;
+  reg apb_open_q;  // high from the second cycle out of reset
 
-  wire apb_access = rst_n & psel & penable & ~pready & ~apb_fetch_q;
+  wire apb_access = apb_open_q & psel & penable & ~pready & ~apb_fetch_q;
   wire apb_priv = pprot[0];
   wire apb_wr_refused = pwrite & ~apb_priv;
 
@@ -435,6 +436,17 @@ module ayb_regs (
       local_rdata[AYB_BEAM_ADAPTIVE_BIT] = reg_beam_adaptive[beam_index];
     end else if (is_beam_status) begin
       local_rdata[BEAM_ST_W-1:0] = beam_status;
+    end
+  end
+
+  // PORT OPENING
+  // The port opens one cycle after reset from a flop of its own, so the reset
+  // net reaches reset pins only and never enters the access logic as data.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_open_q <= 1'b0;
+    end else begin
+      apb_open_q <= 1'b1;
     end
   end
 
