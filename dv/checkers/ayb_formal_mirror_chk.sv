@@ -533,7 +533,7 @@ module ayb_regs_mirror_chk (
   assert property (@(posedge clk) rst_n && !mir_answered_q |-> !pready);
 
   a_closed_after_release :
-  assert property (@(posedge clk) rst_n && !mir_settled_q |-> !mir_wb_answer && !mir_sol_answer);
+  assert property (@(posedge clk) rst_n && !mir_settled_q |-> !reg_wb_sel && !reg_sol_sel);
 
   // RESPONSE FROM FLOPS
   a_err_with_ready :

@@ -121,9 +121,8 @@ module ayb_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) first_access |-> !pready);
   a_port_closed_after_release :
   assert property (@(posedge clk) disable iff (!rst_n) !opened_q |-> !pready ##1 !pready);
-  a_no_unit_answer_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !opened_q |-> !(reg_wb_sel && wb_reg_ready) && !(reg_sol_sel && sol_reg_ready));
+  a_no_port_sel_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !opened_q |-> !reg_wb_sel && !reg_sol_sel);
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
   a_ready_one_cycle :
