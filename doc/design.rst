@@ -132,10 +132,13 @@ Timing of the internal signals:
 * ``reg_run`` is the RUN bit. ``reg_single`` and ``reg_abort`` are one-cycle pulses.
   ``reg_single`` is not pulsed while RUN is high or ``sol_busy`` is high.
   ``reg_abort`` also pulses when RUN is cleared.
-* ``reg_adaptive_clear[b]`` is high in the cycle in which a write that clears
-  ADAPTIVE of beam b is taken, one cycle before ``reg_beam_adaptive[b]`` falls.
-  It comes straight from the APB decode, so the solver can drop that beam's write
-  in the same cycle.
+* ``reg_beam_adaptive[b]`` falls in the cycle after a write that clears ADAPTIVE
+  of beam b is taken. The solver and the weight bank stop that beam's writes
+  from the same registered bit, so an engine write in the cycle of the clear is
+  still made. No path runs from the APB decode to a bank write enable.
+* The register file takes no access in the first cycle out of reset. A flop
+  that reset clears opens the port in the second cycle, so the synchronized
+  reset drives reset pins only.
 * All ``*_evt`` signals are one-cycle pulses that set INT_STATUS bits.
 
 Host ports

@@ -68,7 +68,7 @@ with their group and are proved like the others.
        (late). The live bit flips only with a swap, and both tags follow it.
        The sample counter stays even.
      - k-induction, depth 10
-     - pass, 9 s
+     - pass, 17 s
    * - ``ayb_cfg_store``
      - While a commit waits, every write to that beam's pending configuration or
        commit register is refused and the pending copy does not change. Every
@@ -78,28 +78,30 @@ with their group and are proved like the others.
        free quiescent word standing for all 64). The engine never reads a beam
        while that beam's commit copy starts or runs.
      - k-induction, depth 3
-     - pass, 36 s
+     - pass, 59 s
    * - ``ayb_cfg_clear``
      - The engine never reads the committed constraint RAM during the clear in
        the 256 cycles after reset.
      - k-induction, depth 6
-     - pass, 1 s
+     - pass, 2 s
    * - ``ayb_regs``
      - PREADY is low while the block is in reset and until the raw reset has been
-       high at two rising edges, and a register read whose first access cycle is
-       the first cycle out of reset completes in the next cycle with its data.
-       PREADY is high only in an access cycle that follows an unanswered access
-       cycle, so never in the first, and for one cycle at a time. PRDATA and
-       PSLVERR are zero outside it. A local access, a unit's write and a unit's
-       refusal complete in the cycle after they are taken, and a unit's read one
-       cycle later with the data the unit registered. A request on a unit's host
-       port carries the APB request unchanged, is made only while the access is
-       unanswered, holds still until the unit answers and is gone in the next
-       cycle, so each access has one write effect. The two host ports are never
-       selected together, and no setting changes except at the end of the cycle
-       in which an accepted local write is taken.
+       high at two rising edges. No host port is selected in the first cycle out
+       of reset, and the second has no PREADY and no new setting. A register read
+       whose first access cycle is the first cycle out of reset completes in the
+       third cycle with its data. PREADY is high only in an access cycle that
+       follows an unanswered access cycle, so never in the first, and for one
+       cycle at a time. PRDATA and PSLVERR are zero outside it. A local access,
+       a unit's write and a unit's refusal complete in the cycle after they are
+       taken, and a unit's read one cycle later with the data the unit
+       registered. A request on a unit's host port carries the APB request
+       unchanged, is made only while the access is unanswered, holds still until
+       the unit answers and is gone in the next cycle, so each access has one
+       write effect. The two host ports are never selected together, and no
+       setting changes except at the end of the cycle in which an accepted local
+       write is taken.
      - k-induction, depth 8
-     - pass, 3 s
+     - pass, 11 s
    * - ``ayb_cov``
      - While a finished window is handed over (``cov_win_ready`` high) the
        accumulator RAM sees no write-back and no pass read, and no window
@@ -107,9 +109,9 @@ with their group and are proved like the others.
        cycle and gives exactly one ``cov_rd_valid`` two cycles after the request,
        unless reset is asserted in between. No other ``cov_rd_valid`` is given.
      - PDR
-     - pass, 3 s
+     - pass, 6 s
 
-The whole target ran in 50 s on a shared machine. Run times vary with load.
+The whole target ran in 95 s on a shared machine. Run times vary with load.
 
 With the mirror checker bound, ``make test-top`` ran ``random_config``,
 ``reset_traffic``, ``reset_alone``, ``reset_solve`` and ``adapt_reset`` (seed 1

@@ -93,18 +93,15 @@ Weaknesses
 * The solver's column buffers are one module of about 755,000 cells, whose muxes
   took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
   script.
-* The register file gates its APB access with the synchronized reset, so the
-  reset net is also a data input there. Paths from the reset synchronizer are not
-  timed before placement. The register file's own layout times them from its
-  ``rst_n`` port and passes, but no layout holds the synchronizer and the
-  register file together.
-* A clear of ADAPTIVE must stop the beam's shadow writes in the cycle in which
-  it is taken, so it reaches the solver's write enable, and through it the
-  weight bank's write port, without a register after the APB decode. The
-  register file's layout has its least setup slack on that output (+27 ps at
-  WC against the 917 ps output budget). The whole path across the three units
-  is timed only by ``make synth`` before placement, where the block's worst
-  slack is +228 ps.
+* The synthesis and layout figures of the register file, the solver and the
+  whole block were measured while the register file still gated APB access with
+  the synchronized reset and passed the ADAPTIVE clear to the solver without a
+  register. The port is now opened by a flop of its own and the solver takes
+  the registered ADAPTIVE bit, and ``make synth`` and the register file's layout
+  have not been run since.
+* ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
+  output now drives reset pins only, which that script excludes anyway, so the
+  exclusion hides no data path but is no longer needed.
 * Four passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
   multiplier, the covariance MAC and the combiner lane) ran with the
   configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.

@@ -275,9 +275,11 @@ Participation, abort and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * A beam takes part in a solve when it is adaptive in the cycle of the window-end
-  pulse. Clearing ADAPTIVE removes it at once: the register file passes the clear
-  on in the cycle in which it is taken, and from that cycle the solver writes
-  nothing more to that beam and sends it no done pulse.
+  pulse. Clearing ADAPTIVE removes it from the next cycle, when the registered
+  ADAPTIVE bit falls. A write to that beam in the cycle of the clear is still
+  made, and a done pulse that follows it finds the beam manual, so the weight
+  bank discards the automatic swap. After that the solver writes nothing more
+  to that beam.
 * ENGINE_CTRL.ABORT, or clearing RUN, stops the solver in the next cycle. Results
   still in the operator pipelines are dropped, no further bank write is made and no
   done pulse is sent. ABORT_DONE fires once the solver is idle again.
