@@ -118,8 +118,8 @@ module ayb_solver_ctrl (
   assign eng_idle = !ctl_run_armed && !cov_window_active && !ctl_end_pending &&
       (ctl_state == ST_IDLE || ctl_state == ST_READY);
   assign sol_writing = wr_writing;
-  // A cleared ADAPTIVE stops its beam from the cycle after the clear, taken from
-  // the register and not the APB decode, which would reach the bank write enable.
+  // A clear of ADAPTIVE stops the beam's writes from the next cycle, taken from
+  // the registered bit so that no path runs from the APB decode to the bank.
   assign ctl_part = ctl_part_q & reg_beam_adaptive;
 
   // RANGE CHECK
