@@ -758,11 +758,12 @@ tests above and the strobe, reset and hold tests added to the list.
        two swaps, 7 to 13 wait states for a second swap 1 to 7 beats after the
        first (``shadow_hold_two``)
    * - first cycle out of reset
-     - a write whose first access cycle is the first cycle out of reset completes
-       one cycle later and a valid beat is taken in that cycle, after each of the
-       four resets of ``reset_alone`` and the reset of each of the three
-       ``reset_solve`` tests; after an abort the next access completes 3 cycles
-       later
+     - while the port still opened in the first cycle out of reset, a write
+       whose first access cycle was that cycle completed one cycle later and a
+       valid beat was taken in that cycle, after each of the four resets of
+       ``reset_alone`` and the reset of each of the three ``reset_solve`` tests
+       (see *Clear of ADAPTIVE and the port after reset* for the present
+       figures); after an abort the next access completes 3 cycles later
    * - engine
      - SOLVE_CYCLES 13,165 with beam 0 alone, 13,167 with beam 1 alone and
        13,231 with both beams, SOLVE_DONE seen 13,206 cycles after the window
@@ -944,9 +945,9 @@ on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
    * - streaming and reset tests
      - ``meet_arm``, ``meet_preset`` and ``meet_reset_hold`` pass. Every arm
        and preset swapped at the lane and beat that the model predicted, on time
-       or late. A write held through reset completes one cycle after the first
-       cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
-       258 cycles after it
+       or late. With the port open from the first cycle out of reset, a write
+       held through reset completed one cycle after that cycle, a COUNTER_LO
+       read two cycles after it and a CFG_C read 258 cycles after it
    * - adaptive tests
      - the five ``adapt_meet_*`` tests pass, two of them with KNOWN checks. A SWAP_OFFSET
        written one cycle after the end beat applies to that window. Beam 1 made
@@ -1017,6 +1018,73 @@ adaptive tests changed.
      - commits taken one cycle before a solve ends and in the cycle in which it
        ends are used by the next solve, and one taken a cycle after it is not. A
        pending write 1,000 cycles after that commit is refused
+
+Clear of ADAPTIVE and the port after reset
+------------------------------------------
+
+Two outcomes of the specification changed. The engine write in the cycle of a
+clear of ADAPTIVE is now made, and no automatic swap of that beam follows. The
+APB port opens one cycle after the block leaves reset, while lane beats are
+still taken from the first cycle. The models and the checkers follow both (see
+*APB timing*, the checker table and the model additions of *Requests that
+meet*). The register checkers bound to ``ayb_regs`` and their formal mirrors
+expect no host port selected and no PREADY before the second and third cycle
+out of reset, and a local access that starts in the first cycle to complete in
+the third. ``adapt_meet_last`` now also reads the shadow back, and
+``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were added.
+
+On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
+misses: after a clear one cycle before the last write, weight 63 of the shadow
+read 0 instead of the new value, after a clear in the cycle of the last write
+SHADOW_SCALE and SHADOW_TTD read their old values, and SOLVE_CYCLES read one
+clock short. ``reset_first`` stopped on ``a_no_ready_after_release``, because
+an access that started in the first cycle out of reset completed in the second.
+
+We then ran ``make test-top TB_JOBS=2 TB_PAR=2`` on this branch merged with the
+RTL of the registered clear and the later port opening, 109 runs. It took 19
+minutes on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - 109 of 109 pass with no KNOWN check, 32 of 32 cover points
+   * - clear of beam 0 alone, swap offset 0
+     - one cycle before its last write: DISCARD, no swap, the new weights with
+       the old scale and TTD in the shadow, SOLVE_CYCLES 13,164. In the cycle
+       of the last write: DISCARD, no swap although the late swap was due on
+       that beat, the whole result in the shadow, SOLVE_CYCLES 13,165. One cycle
+       after it: the swap on that beat (SWAP and LATE), no DISCARD, the old live
+       set in the shadow
+   * - clear of beam 1 alone, swap due four cycles after the last write
+     - one cycle before, in and one cycle after the last write: DISCARD and no
+       swap each time, SOLVE_CYCLES 13,166, 13,167 and 13,167. The shadow holds
+       the new weights with the old scale and TTD after the first clear and the
+       whole result after the other two
+   * - both beams, clear of beam 0 around 13,165 clocks
+     - as for beam 0 alone, and beam 1 swaps late at 13,231 clocks with
+       SOLVE_CYCLES 13,231 in all three rounds
+   * - both beams, clear of beam 1 around 13,231 clocks
+     - DISCARD and no swap of beam 1 in all three rounds, shadow as for beam 1
+       alone, beam 0 swaps on time at 13,235 clocks, SOLVE_CYCLES 13,230,
+       13,231 and 13,231
+   * - first three cycles out of reset
+     - a register write or a refused write that starts in the first cycle
+       completes in the third, and a LIVE_W read in the fourth; one that starts
+       in the second or third cycle has its usual one or two wait states. The
+       same after quiet resets, resets in mid-traffic and resets in mid-solve
+       (``reset_first``), with a beat taken in the first cycle after each reset
+       with traffic. The write of ``reset_alone`` and of the three
+       ``reset_solve`` tests completes in the third cycle out of reset
+   * - access held through reset
+     - a write completes two cycles after the first cycle out of reset, a
+       COUNTER_LO read three and a CFG_C read 258, still bounded by the clear of
+       the constraint RAMs (``meet_reset_hold``)
+
+The clear tests run on seed 1 only, like the other tests of meeting points.
 
 Covariance estimator unit test
 ------------------------------
