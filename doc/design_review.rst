@@ -162,3 +162,31 @@ Corrections after the first design
        beams taking part.
      - ``test-cov`` (``a_handover_fixed``), ``test-solver``, every SOLVE_CYCLES
        read in ``test-top``
+   * - D2
+     - A host write that clears a beam's ADAPTIVE while the engine writes its
+       shadow went from PSEL, PADDR and PENABLE through the register decode, the
+       solver control's participation, the write unit's enable and the weight
+       bank's write gate to the enables of both banks in one cycle. It was the
+       block's worst path before placement (+228 ps from ``penable``) and
+       crosses three units after it.
+     - medium
+     - The solver takes participation from the registered ADAPTIVE bit, so
+       engine writes stop after the cycle of the clear. The specification now
+       says that the write in that cycle is made and stays in the shadow, that
+       the host owns the shadow from the next cycle and that no automatic swap
+       follows, also when the clear meets the beam's last shadow write.
+     - ``adapt_clear_alone``, ``adapt_clear_both``, ``adapt_meet_last``,
+       ``int_engine``, ``make synth``
+   * - D3
+     - With PSEL and PENABLE held through a reset release, the synchronized reset
+       gated the APB access as data. The same net drives some 63,000 reset pins
+       unbuffered before placement, so the path from the synchronizer into the
+       decode and the register write enables was not timed before layout, and no
+       layout held the synchronizer and the register file together.
+     - low
+     - The port opens from a flop of the register file that reset clears and
+       that sets one cycle after release, so the reset net reaches reset pins
+       only. An access whose first access cycle is the first cycle out of reset
+       takes one more wait state, as the specification now gives.
+     - ``reset_first``, ``reset_alone``, ``reset_traffic``, ``reset_solve``,
+       the register file proofs in ``make formal``
