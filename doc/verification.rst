@@ -185,6 +185,12 @@ cycle that the specification gives for the access:
   the engine has run, because the model does not know when a waiting commit
   starts).
 
+The port opens in the second cycle out of reset. For an access whose first
+access cycle is the first cycle out of reset, both models apply these rules from
+the second cycle, so a register access there has two wait states and a
+weight-bank read three. A CFG_QW or CFG_C access in that cycle still waits for
+the end of the clear, with no wait state added.
+
 An access taken in a reset cycle is an error. The adaptive checker applies the
 same rule to refused and register accesses and the bounds of the other classes,
 because it does not model the shadow holds. Each run prints the range of wait
@@ -248,6 +254,9 @@ Checkers
        including the cycle between the two release edges
    * - ``a_no_ready_first_cycle``
      - PREADY is low in the first access cycle
+   * - ``a_port_opens_late``
+     - PREADY is low in the first two cycles out of reset, because no access
+       is taken before the second
    * - ``a_response_quiet``
      - PSLVERR and PRDATA are zero in every cycle without PREADY
    * - ``a_wait_bound``
@@ -453,6 +462,8 @@ data, solves it with the bit-accurate solver model (``solver.py``, written from
 Cholesky solve (``lcmv.py``), and checks:
 
 * live weights, scale and TTD read back over APB, bit-exact against the model,
+* the shadow read back while the host owns it, bit-exact against the model, and
+  BEAM_STATUS.LIVE, HOST_OWNS and AUTO (clear on a manual beam),
 * the beat of every automatic swap, on time or late, with no tolerance (see
   below),
 * every output sample of both beams against the banks that the expected swaps
@@ -462,7 +473,8 @@ Cholesky solve (``lcmv.py``), and checks:
 * each constraint within |c_j^H w - f_j| <= 2^(E - 8),
 * adaptation time (window end to new weights live) at most 14,400 clocks, and
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
-* SOLVE_STATUS, WIN_END and the engine interrupt bits.
+* SOLVE_STATUS, WIN_END and the engine interrupt bits, and the SWAP, LATE and
+  DISCARD bits of both beams also when the model expects no event.
 
 The end of a solve is timed at the cycle that SOLVE_CYCLES counts to, from the
 specified value of the beams taking part. A read of SOLVE_STATUS, SOLVE_CYCLES or
@@ -645,9 +657,20 @@ the number of expectations that held.
      - a reset with no traffic, then three resets in mid-traffic with arms, sticky
        bits and ``irq`` set and an access in flight (register, CFG_QW write in its
        wait states, CFG_C read); after each, a write whose first access cycle is
-       the first cycle out of reset, completing one cycle later, with a valid
+       the first cycle out of reset, completing two cycles later, with a valid
        beat in that cycle, and every register read back
      - first access cycle
+   * - ``reset_first``
+     - 1, 2
+     - three quiet resets, three in mid-traffic with arms pending and a CAL
+       write in flight, and three 2,500 cycles into a solve with a CFG_C read in
+       flight. After each, one access whose first access cycle is the first,
+       second or third cycle out of reset: a BEAM_CTRL write, a LIVE_W read or
+       a refused VERSION write, each kind once at each cycle over the three
+       contexts. Expected completion 2, 1 and 1 wait states after the first
+       access cycle for the write and the refused write, and 3, 2 and 2 for the
+       read, PSLVERR only on the refused write
+     - completion cycle
    * - ``reset_solve``
      - 1, 2
      - a reset 2,500 cycles into the solve of a SINGLE window, asserted inside a
@@ -735,11 +758,12 @@ tests above and the strobe, reset and hold tests added to the list.
        two swaps, 7 to 13 wait states for a second swap 1 to 7 beats after the
        first (``shadow_hold_two``)
    * - first cycle out of reset
-     - a write whose first access cycle is the first cycle out of reset completes
-       one cycle later and a valid beat is taken in that cycle, after each of the
-       four resets of ``reset_alone`` and the reset of each of the three
-       ``reset_solve`` tests; after an abort the next access completes 3 cycles
-       later
+     - while the port still opened in the first cycle out of reset, a write
+       whose first access cycle was that cycle completed one cycle later and a
+       valid beat was taken in that cycle, after each of the four resets of
+       ``reset_alone`` and the reset of each of the three ``reset_solve`` tests
+       (see *Clear of ADAPTIVE and the port after reset* for the present
+       figures); after an abort the next access completes 3 cycles later
    * - engine
      - SOLVE_CYCLES 13,165 with beam 0 alone, 13,167 with beam 1 alone and
        13,231 with both beams, SOLVE_DONE seen 13,206 cycles after the window
@@ -797,7 +821,22 @@ stimulus only. The streaming tests are checked by the streaming model and the
      - 1
      - beam 0 solving alone with a swap offset of 0. ADAPTIVE cleared in the
        cycle of the last shadow write and one cycle after it, ABORT one cycle
-       after it and nine cycles before it, one SINGLE window each
+       after it and nine cycles before it, one SINGLE window each. The shadow is
+       read back after each clear
+   * - ``adapt_clear_alone``
+     - 1
+     - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
+       the beam's own last shadow write, one SINGLE window each. Beam 0 solving
+       alone with a swap offset of 0, so its late swap is due on the beat of that
+       cycle, and beam 1 solving alone with its swap sample's beat four cycles
+       after its last write. After each solve the shadow, the live bank,
+       BEAM_STATUS and INT_STATUS are read back
+   * - ``adapt_clear_both``
+     - 1
+     - the same with both beams taking part. Beam 0 is cleared around its own
+       last write (13,165 clocks) with a swap offset of 0, and beam 1 around the
+       last write of the solve (13,231 clocks) with both swap samples' beats
+       four cycles after it. The other beam's swap is collected each time
    * - ``adapt_meet_write``
      - 1
      - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
@@ -868,8 +907,17 @@ before:
   accepted both one beat later, as the weight bank did before its fix.
 * The adaptive checker now also expects the SWAP and LATE interrupts of every swap
   that it places, manual or automatic.
-* A clear of ADAPTIVE taken in the cycle of the beam's last shadow write stops
-  that write. If no beam stays, SOLVE_CYCLES then counts to an earlier cycle.
+* A clear of ADAPTIVE makes the engine write in its own cycle and none after it.
+  A clear in the cycle of the beam's last shadow write leaves the whole result
+  in the shadow, with no swap and with BEAMb_DISCARD. One cycle earlier, the
+  shadow holds every new weight and the old scale and TTD, because the bank
+  receives the weights first and the scale with the TTD last (*Weight solver*,
+  section Schedule). Earlier still, each weight may be old or new. A clear
+  after the last write leaves the result and the beam in the solve, drops a
+  pending swap with BEAMb_DISCARD, and sets nothing once the swap has been
+  made. If no beam stays, SOLVE_CYCLES counts to the last write that was made.
+  The checker first stopped the write in the cycle of the clear, as the
+  specification then said.
 * The configuration point of a window start is the cycle of its start beat. The
   adaptive checker placed it one cycle later.
 
@@ -897,9 +945,9 @@ on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
    * - streaming and reset tests
      - ``meet_arm``, ``meet_preset`` and ``meet_reset_hold`` pass. Every arm
        and preset swapped at the lane and beat that the model predicted, on time
-       or late. A write held through reset completes one cycle after the first
-       cycle out of reset, a COUNTER_LO read two cycles after it and a CFG_C read
-       258 cycles after it
+       or late. With the port open from the first cycle out of reset, a write
+       held through reset completed one cycle after that cycle, a COUNTER_LO
+       read two cycles after it and a CFG_C read 258 cycles after it
    * - adaptive tests
      - the five ``adapt_meet_*`` tests pass, two of them with KNOWN checks. A SWAP_OFFSET
        written one cycle after the end beat applies to that window. Beam 1 made
@@ -970,6 +1018,73 @@ adaptive tests changed.
      - commits taken one cycle before a solve ends and in the cycle in which it
        ends are used by the next solve, and one taken a cycle after it is not. A
        pending write 1,000 cycles after that commit is refused
+
+Clear of ADAPTIVE and the port after reset
+------------------------------------------
+
+Two outcomes of the specification changed. The engine write in the cycle of a
+clear of ADAPTIVE is now made, and no automatic swap of that beam follows. The
+APB port opens one cycle after the block leaves reset, while lane beats are
+still taken from the first cycle. The models and the checkers follow both (see
+*APB timing*, the checker table and the model additions of *Requests that
+meet*). The register checkers bound to ``ayb_regs`` and their formal mirrors
+expect no host port selected and no PREADY before the second and third cycle
+out of reset, and a local access that starts in the first cycle to complete in
+the third. ``adapt_meet_last`` now also reads the shadow back, and
+``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were added.
+
+On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
+misses: after a clear one cycle before the last write, weight 63 of the shadow
+read 0 instead of the new value, after a clear in the cycle of the last write
+SHADOW_SCALE and SHADOW_TTD read their old values, and SOLVE_CYCLES read one
+clock short. ``reset_first`` stopped on ``a_no_ready_after_release``, because
+an access that started in the first cycle out of reset completed in the second.
+
+We then ran ``make test-top TB_JOBS=2 TB_PAR=2`` on this branch merged with the
+RTL of the registered clear and the later port opening, 109 runs. It took 19
+minutes on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - 109 of 109 pass with no KNOWN check, 32 of 32 cover points
+   * - clear of beam 0 alone, swap offset 0
+     - one cycle before its last write: DISCARD, no swap, the new weights with
+       the old scale and TTD in the shadow, SOLVE_CYCLES 13,164. In the cycle
+       of the last write: DISCARD, no swap although the late swap was due on
+       that beat, the whole result in the shadow, SOLVE_CYCLES 13,165. One cycle
+       after it: the swap on that beat (SWAP and LATE), no DISCARD, the old live
+       set in the shadow
+   * - clear of beam 1 alone, swap due four cycles after the last write
+     - one cycle before, in and one cycle after the last write: DISCARD and no
+       swap each time, SOLVE_CYCLES 13,166, 13,167 and 13,167. The shadow holds
+       the new weights with the old scale and TTD after the first clear and the
+       whole result after the other two
+   * - both beams, clear of beam 0 around 13,165 clocks
+     - as for beam 0 alone, and beam 1 swaps late at 13,231 clocks with
+       SOLVE_CYCLES 13,231 in all three rounds
+   * - both beams, clear of beam 1 around 13,231 clocks
+     - DISCARD and no swap of beam 1 in all three rounds, shadow as for beam 1
+       alone, beam 0 swaps on time at 13,235 clocks, SOLVE_CYCLES 13,230,
+       13,231 and 13,231
+   * - first three cycles out of reset
+     - a register write or a refused write that starts in the first cycle
+       completes in the third, and a LIVE_W read in the fourth; one that starts
+       in the second or third cycle has its usual one or two wait states. The
+       same after quiet resets, resets in mid-traffic and resets in mid-solve
+       (``reset_first``), with a beat taken in the first cycle after each reset
+       with traffic. The write of ``reset_alone`` and of the three
+       ``reset_solve`` tests completes in the third cycle out of reset
+   * - access held through reset
+     - a write completes two cycles after the first cycle out of reset, a
+       COUNTER_LO read three and a CFG_C read 258, still bounded by the clear of
+       the constraint RAMs (``meet_reset_hold``)
+
+The clear tests run on seed 1 only, like the other tests of meeting points.
 
 Covariance estimator unit test
 ------------------------------
