@@ -81,11 +81,31 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
+# HARD MACROS
+# A module laid out with PNR_BLOCK=1 gets the platform's block power grid, with
+# its M5 stripes as pins, and the flow writes its abstract (LEF and one Liberty
+# model per corner) after the final report. A parent laid out with PNR_MACROS
+# takes those modules as black boxes in synthesis and places their abstracts as
+# macros on the platform's grid for blocks.
+ifeq ($(PNR_BLOCK),1)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+endif
+PNR_MACRO_DIRS := $(foreach macro,$(PNR_MACROS),$(abspath $(WORK_HOME)/..)/$(macro)_block/results/asap7/$(macro)/base)
+ifneq ($(PNR_MACROS),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  export SYNTH_BLACKBOXES += $(PNR_MACROS)
+  export SYNTH_MINIMUM_KEEP_SIZE =
+  export ADDITIONAL_LEFS += $(join $(addsuffix /,$(PNR_MACRO_DIRS)),$(addsuffix .lef,$(PNR_MACROS)))
+  export ADDITIONAL_GDS += $(addsuffix /6_final.gds,$(PNR_MACRO_DIRS))
+endif
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+  $(join $(addsuffix /,$(PNR_MACRO_DIRS)),$(addsuffix _WC.lib,$(PNR_MACROS)))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) \
+  $(join $(addsuffix /,$(PNR_MACRO_DIRS)),$(addsuffix _BC.lib,$(PNR_MACROS)))
 
 export ADDER_MAP_FILE :=
 
