@@ -34,43 +34,47 @@ Missed or unmeasured targets
    * - layout of the combiner
      - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
        (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
-       flattened, so it holds the tree's registers but not its adders. The
-       first tree level at full size (``make pnr PNR_TOP=ayb_cmb_add_level
-       PNR_PARAMS="COUNT=128 IN_W=33"``, 30,404 cells) stopped in clock tree
-       synthesis. Every one of its 2,176 flops is loaded straight from an input
-       port and failed hold by up to 553 ps after the tree was built. Hold
-       repair added 42,175 buffers, reached the repair's buffer count limit
-       (RSZ-0060) and left a worst hold slack of -298 ps. There was no setup
-       violation. In the lane the level's inputs come from registers. One run
-       was made, because a second with the same configuration and SDC would stop
-       in the same place.
+       flattened, so it holds the tree's registers but not its adders, and it
+       predates the reference pin of the port delays. The first tree level at
+       full size (``make pnr PNR_TOP=ayb_cmb_add_level
+       PNR_PARAMS="COUNT=128 IN_W=33"``, 30,404 cells) has had two attempts.
+       Every one of its 2,176 flops is loaded straight from an input port. In
+       the first, with port delays from the ideal edge, hold repair stopped at
+       the buffer count limit (RSZ-0060) with 42,175 buffers and -298 ps. In
+       the second, with port delays from the reference pin, the worst hold
+       slack after the tree was built was -119 ps against the 25 ps margin, and
+       repair met the margin with 17,280 buffers and no setup violation. That
+       run had not finished detailed routing at the end of the session, so the
+       level has no routed figures yet.
    * - layout of the covariance estimator
-     - Partly laid out. Its MAC and its window control pass. At ``NUM_MAC=1``
+     - Partly laid out. Its window control passes in this revision and its MAC
+       passed before the port delays took the reference pin. At ``NUM_MAC=1``
        the estimator with its 13 RAM macros synthesizes to 48,764 cells
-       (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"``). Its clock tree is
-       balanced to the macros' clock pins, which lie up to several hundred
-       microns apart, and after the tree was built 8,884 endpoints failed hold
-       by up to 682 ps, nearly all of them flops loaded from input ports. Hold
-       repair had added 21,899 buffers and the worst hold slack was still
-       -665 ps (total -1,897 ns) when the run was stopped by hand in clock tree
-       synthesis, because at that rate it would not have converged and its
-       detailed routing would not have fitted in memory beside the other runs.
-       One run was made. There was no setup violation.
+       (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"``). Its one attempt,
+       with port delays from the ideal edge and the macros spread over the die,
+       was stopped by hand in clock tree synthesis with 8,884 endpoints failing
+       hold by up to 665 ps after 21,899 hold buffers, nearly all of them flops
+       loaded from input ports. The macros are now kept in a fence at the centre
+       of the core. A floorplan of this configuration placed all 13 macros
+       inside a 222 um square of the 332 um die and built the power grid, but the
+       layout has not been run again, because at about 50,000 cells it needs
+       more time and memory than this session had beside the other layouts.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
-       out separately. Its control (``ayb_solver_ctrl``) and sequencer
-       (``ayb_solver_seq``) pass. Its repeated complex multiply-subtract
-       (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965 cells, four float multipliers
-       and four float adders) was placed, its clock tree built and its hold
-       repaired, and after global routing it had +363 ps of setup slack and
-       +25 ps of hold slack at WC. Its detailed routing was stopped by the
-       out-of-memory killer twice (at 9.7 GB and 7.8 GB) while other runs shared
-       the machine, so it has not been routed. The lane around it
-       (``ayb_solver_lane``) is 56,183 cells and the other parts are over the
-       40,000-cell limit and have no size parameter: the configuration store
-       (56,916 with its 4 macros), the load (57,212), Gram (94,705), pivot
-       (47,100), reciprocal square root (40,962) and back-substitution (40,726)
-       units. The write unit (17,855) has not been laid out for lack of time.
+       out separately. Its sequencer (``ayb_solver_seq``) passes in this
+       revision and its control (``ayb_solver_ctrl``) passed before the
+       registered ADAPTIVE clear. Its repeated complex multiply-subtract
+       (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965 cells) was placed and its hold
+       repaired in an earlier revision, but detailed routing was stopped twice
+       by the out-of-memory killer, so it has not been routed. It can instead be
+       laid out from its four float multipliers (``ayb_fp_mul``, 5,765 cells)
+       and four float adders (``ayb_fp_add``, 2,360 cells) as hard macros
+       (``PNR_BLOCK=1`` and ``PNR_MACROS``), which this session prepared but did
+       not finish. The lane (56,183 cells), configuration store (56,916 with 4
+       macros), load (57,212), Gram (94,705), pivot (47,100), reciprocal square
+       root (40,962) and back-substitution (40,726) units are over the
+       40,000-cell limit and have not been laid out. The write unit (17,855)
+       has not been laid out for lack of time.
    * - gate-level tests of ingest and the solver
      - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
        passed, because their builds do not fit the shared 24 GB machine. The
@@ -102,10 +106,16 @@ Weaknesses
 * ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
   output now drives reset pins only, which that script excludes anyway, so the
   exclusion hides no data path but is no longer needed.
-* Four passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
-  multiplier, the covariance MAC and the combiner lane) ran with the
-  configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.
-  They have not been run again with the present configuration.
+* Seven passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
+  line, the combiner lane, the weight bank at ``NUM_DOF=8``, the covariance
+  MAC, the solver control and the register file) ran before the port delays
+  took the reference pin, four of them also before hold repair moved to
+  ``syn/pnr_hold.tcl``. The README marks them. They have not passed again with
+  the present configuration.
+* Port delays are referenced to one flop of the module, the first that the SDC
+  finds. A flop loaded from a port gets hold buffers for its clock skew against
+  that flop as well as for the uncertainty and the margin, and a unit laid out
+  alone does not show the insertion delay that the block's own tree will have.
 * ``make gate-reset`` last ran on the present RTL for the register file and the
   weight bank. Its runs of the solver and the top used netlists of an earlier
   revision, and the RTL of both has changed since.

@@ -71,13 +71,25 @@ OpenROAD flow on ASAP7 from synthesis to the routed design, in its own folder
 under `build/pnr/`. Every module is laid out from one configuration
 (`syn/config.mk`) and one SDC (`syn/constraint.sdc`): a 2,778 ps clock with 50 ps
 uncertainty, and on every port but the clock a maximum input or output delay of
-917 ps and a minimum of 20 ps. The clock tree stage repairs hold in
+917 ps and a minimum of 20 ps. In the block every port of a unit faces a flop of
+a neighbouring unit on the same balanced clock tree, so the port delays are
+referenced to the clock at the first flop of the module (`-reference_pin`).
+After clock tree synthesis a port's delay starts at the tree's insertion delay,
+not at the ideal edge. The clock tree stage repairs hold to a 25 ps margin in
 `syn/pnr_hold.tcl`, with a budget of hold buffers up to the cell count instead of
-the flow's fifth of it. After routing, the flow extracts parasitics and times the
-design at the slow (WC) and fast (BC) corners, and `syn/pnr_report.py` prints the
-figures below. It fails on a negative slack, an unrouted net, a DRC violation, a
-port without delays, or a report it cannot read. `make pnr-report` prints one line
-for each layout in the build folder.
+the flow's fifth of it. RAM macros are placed by the flow's macro placer inside a
+square fence at the centre of the core (`syn/pnr_macro_fence.tcl`) of twice their
+area with halos, so that the clock tree to their clock pins does not span the die.
+
+After routing, the flow extracts parasitics and times the design at the slow
+(WC) and fast (BC) corners, and `syn/pnr_report.py` prints the figures below. It
+fails on a negative slack, an unrouted net, a DRC violation, a port without
+delays, port delays that lost the reference pin in the final SDC, or a report it
+cannot read. A second table gives, at each corner, the insertion delay that the
+reference pin sees (from the fastest and the slowest path) and the worst setup
+and hold slack of a path from an input port to a flop and from a flop to an
+output port. `make pnr-report` prints both tables for every layout in the build
+folder.
 
 The whole block is about 7.4 million cells (`make synth`), so it is laid out unit
 by unit. A unit of at most 40,000 synthesized cells is laid out whole. A larger
@@ -87,51 +99,83 @@ repeated sub-modules and its control part where one slice is over the limit.
 
 | unit | laid out | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | routed | DRC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| register file | whole | 5,105 | +27 | +68 | +500 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
+| register file | whole (d) | 5,105 | +161 | +58 | +567 | +17 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
 | pre-steering | `NUM_ELEM=1` (a) | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
 | element ingest | calibration multiplier `ayb_ingest_cal` (a) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
-| element ingest | alignment line `ayb_ingest_align` | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
-| combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, b) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
-| combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,279 | +105 | +1,578 | +28 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
-| combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
-| combiner | output rounding `ayb_cmb_round` | 798 | +1,163 | +90 | +1,526 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
-| weight bank | `NUM_DOF=8` | 13,286 | +62 | +106 | +510 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
+| element ingest | alignment line `ayb_ingest_align` (b) | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
+| combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, c) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
+| combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,354 | +74 | +1,600 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
+| combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | hold met after clock tree synthesis, detailed routing not finished | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
+| combiner | output rounding `ayb_cmb_round` | 798 | +1,179 | +81 | +1,530 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
+| weight bank | `NUM_DOF=8` (b) | 13,286 | +62 | +106 | +510 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
-| covariance estimator | window control `ayb_cov_win` | 411 | +252 | +112 | +613 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
-| covariance estimator | `NUM_MAC=1`, with its 13 RAM macros | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
-| weight solver | control `ayb_solver_ctrl` | 1,442 | +472 | +66 | +702 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
-| weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,170 | +96 | +1,521 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
-| weight solver | complex multiply-subtract `ayb_fp_cmsub` | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
+| covariance estimator | window control `ayb_cov_win` | 411 | +423 | +84 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
+| covariance estimator | `NUM_MAC=1`, with its 13 RAM macros (b) | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
+| weight solver | control `ayb_solver_ctrl` (b, d) | 1,442 | +472 | +66 | +702 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
+| weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
+| weight solver | complex multiply-subtract `ayb_fp_cmsub` (b) | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
+| weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | detailed routing not finished | | | | no | | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
+| weight solver | float adder `ayb_fp_add` as a block | 2,360 | detailed routing not finished | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
 
-(a) Laid out with the configuration as it stood before the hold repair moved to
-`syn/pnr_hold.tcl`, with the flow's own repair and buffer budget. These layouts
-have not been run again with the present configuration.
+Rows without a note were laid out in this revision from a clean folder, with
+the present configuration and SDC. The notes mark rows that are not:
 
-(b) Flattened in synthesis, so the tree levels fed only by zero leaves fold away
-and the layout holds the tree's pipeline registers but not its adders. Its hold
-was repaired to a 15 ps margin instead of 25, and the run resumed at clock tree
-synthesis from the placement of its first attempt. A clean rerun with the present
-configuration was started and stopped for memory.
+- (a) Laid out before the port delays took the reference pin, with the flow's own
+  hold repair and buffer budget.
+- (b) Laid out before the port delays took the reference pin.
+- (c) Flattened in synthesis, so the tree levels fed only by zero leaves fold
+  away and the layout holds the tree's pipeline registers but not its adders. Its
+  hold was repaired to a 15 ps margin instead of 25, and the run resumed at clock
+  tree synthesis from the placement of its first attempt.
+- (d) RTL before the registered ADAPTIVE clear and the APB port opening from a
+  flop.
+
+The port paths of this revision's layouts are below. The insertion delay is the
+clock's arrival at the reference pin, read back from the fastest and the slowest
+path from an input port. Each slack is the worst of the paths from an input port
+to a flop or from a flop to an output port, so the ports are timed against the
+reference pin at both corners after routing.
+
+| module | corner | insertion delay (ps) | setup, input (ps) | setup, output (ps) | hold, input (ps) | hold, output (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `ayb_cmb_add_level` `COUNT=4 IN_W=38` | WC | 68 to 74 | +1,354 | +1,669 | +74 | +88 |
+| `ayb_cmb_add_level` `COUNT=4 IN_W=38` | BC | 38 to 42 | +1,600 | +1,747 | +21 | +26 |
+| `ayb_cmb_round` | WC | 79 to 86 | +1,179 | +1,677 | +81 | +93 |
+| `ayb_cmb_round` | BC | 40 to 42 | +1,530 | +1,750 | +20 | +28 |
+| `ayb_cov_win` | WC | 82 to 89 | +1,193 | +1,223 | +84 | +89 |
+| `ayb_cov_win` | BC | 41 to 44 | +1,544 | +1,547 | +22 | +25 |
+| `ayb_solver_seq` | WC | 113 to 127 | +1,252 | +1,609 | +80 | +87 |
+| `ayb_solver_seq` | BC | 53 to 60 | +1,558 | +1,717 | +22 | +25 |
 
 Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in `syn/config.mk` than the 40% default, so
 that the die edge holds every pin: 15% for the register file and the weight bank,
 25% for the covariance estimator and 8% for an adder tree level, whose widest
-instance has 6,401 ports. The layouts ran with `NUM_CORES` of 2 to
-4 on a 24 GB machine shared with other jobs. Detailed routing of a module of
-15,000 to 30,000 cells took 5 to 10 GB, and several runs were stopped there by
-the out-of-memory killer and resumed.
+instance has 6,401 ports. The layouts ran with `NUM_CORES` of 1 to 4 on a 24 GB
+machine shared with other jobs. Detailed routing of a module of 15,000 to 30,000
+cells took 5 to 10 GB in earlier runs, and several were stopped there by the
+out-of-memory killer.
 
-Most failures come from the ports' hold budget. A unit's input port has a 20 ps
-minimum delay from the ideal clock edge, while its flops see the clock tree's
-insertion delay (about 190 ps in the weight bank, over 500 ps where the tree is
-balanced to RAM macros spread over the die) plus the 50 ps uncertainty. Every
-flop loaded straight from a port needs that much hold delay added, and the
-platform's hold buffer adds about 12 ps at the fast corner. In a module whose
-flops are mostly loaded from ports, such as an adder tree level alone or the
-covariance estimator's capture registers, the repair runs out of budget or time.
-In the block these ports are driven by flops of other units on the same clock
-tree. We have kept the budget, and the misses are in `doc/known_issues.rst`.
+Before the port delays took the reference pin, a port's 20 ps minimum delay
+started at the ideal clock edge while the flops it loads saw the tree's whole
+insertion delay, and modules whose flops are mostly loaded from ports ran out of
+hold buffers. The first adder tree level at full size shows the change. All of
+its 2,176 flops are loaded from input ports. With the reference pin its worst
+hold slack after the tree was built was -119 ps against the 25 ps margin, and
+the repair met the margin with 17,280 buffers, where the earlier attempt stopped
+at -298 ps after 42,175. The hold that remains comes from the uncertainty, the
+margin and the skew between each flop and the reference flop. The misses are in
+`doc/known_issues.rst`.
+
+A module over the cell limit can also be laid out from its sub-modules as hard
+macros. `make pnr PNR_TOP=<sub-module> PNR_BLOCK=1` lays the sub-module out on the
+platform's power grid for blocks and writes its abstract (LEF and a Liberty
+model for each corner). `make pnr PNR_TOP=<module> PNR_MACROS="<sub-module> ..."`
+then takes those sub-modules as black boxes in synthesis and places their
+abstracts as macros. We have prepared this for the solver's complex
+multiply-subtract, from its float multipliers and adders, but no parent has been
+laid out this way yet.
+
 
 ## Build and test
 
