@@ -42,10 +42,10 @@ Missed or unmeasured targets
        the first, with port delays from the ideal edge, hold repair stopped at
        the buffer count limit (RSZ-0060) with 42,175 buffers and -298 ps. In
        the second, with port delays from the reference pin, the worst hold
-       slack after the tree was built was -119 ps against the 25 ps margin, and
-       repair met the margin with 17,280 buffers and no setup violation. That
-       run had not finished detailed routing at the end of the session, so the
-       level has no routed figures yet.
+       slack after the tree was built was -119 ps, and repair raised it to the
+       25 ps margin with 17,280 buffers and no setup violation. That run was
+       stopped by hand in global routing, to free memory for smaller layouts
+       before the end of the session, so the level has no routed figures yet.
    * - layout of the covariance estimator
      - Partly laid out. Its window control passes in this revision and its MAC
        passed before the port delays took the reference pin. At ``NUM_MAC=1``
@@ -61,20 +61,21 @@ Missed or unmeasured targets
        more time and memory than this session had beside the other layouts.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
-       out separately. Its sequencer (``ayb_solver_seq``) passes in this
-       revision and its control (``ayb_solver_ctrl``) passed before the
-       registered ADAPTIVE clear. Its repeated complex multiply-subtract
-       (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965 cells) was placed and its hold
-       repaired in an earlier revision, but detailed routing was stopped twice
-       by the out-of-memory killer, so it has not been routed. It can instead be
-       laid out from its four float multipliers (``ayb_fp_mul``, 5,765 cells)
-       and four float adders (``ayb_fp_add``, 2,360 cells) as hard macros
-       (``PNR_BLOCK=1`` and ``PNR_MACROS``), which this session prepared but did
-       not finish. The lane (56,183 cells), configuration store (56,916 with 4
+       out separately. Its control (``ayb_solver_ctrl``) and sequencer
+       (``ayb_solver_seq``) pass in this revision. Its repeated complex
+       multiply-subtract (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965 cells) was
+       placed and its hold repaired in an earlier revision, but detailed
+       routing was stopped twice by the out-of-memory killer, so it has not been
+       routed. It can instead be laid out from its four float multipliers
+       (``ayb_fp_mul``, 5,765 cells) and four float adders (``ayb_fp_add``,
+       2,360 cells) as hard macros (``PNR_BLOCK=1`` and ``PNR_MACROS``). Both
+       block layouts were started in this revision and stopped in detailed
+       routing, so no abstract exists yet and no parent has been laid out this
+       way. The lane (56,183 cells), configuration store (56,916 with 4
        macros), load (57,212), Gram (94,705), pivot (47,100), reciprocal square
        root (40,962) and back-substitution (40,726) units are over the
-       40,000-cell limit and have not been laid out. The write unit (17,855)
-       has not been laid out for lack of time.
+       40,000-cell limit and have not been laid out. The column buffers
+       (425,156 cells) and the write unit (17,855) have not been laid out.
    * - gate-level tests of ingest and the solver
      - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
        passed, because their builds do not fit the shared 24 GB machine. The
@@ -106,12 +107,17 @@ Weaknesses
 * ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
   output now drives reset pins only, which that script excludes anyway, so the
   exclusion hides no data path but is no longer needed.
-* Seven passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
-  line, the combiner lane, the weight bank at ``NUM_DOF=8``, the covariance
-  MAC, the solver control and the register file) ran before the port delays
-  took the reference pin, four of them also before hold repair moved to
-  ``syn/pnr_hold.tcl``. The README marks them. They have not passed again with
-  the present configuration.
+* Six passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
+  multiplier and alignment line, the combiner lane, the weight bank at
+  ``NUM_DOF=8`` and the covariance MAC) ran before the port delays took the
+  reference pin, four of them also before hold repair moved to
+  ``syn/pnr_hold.tcl``. The README marks them. Clean reruns of the weight bank
+  and the calibration multiplier were started in this revision and stopped
+  unfinished, so none of the six has passed with the present configuration.
+* The register file's passing layout in the README ran with the present
+  configuration but on the RTL before the registered ADAPTIVE clear and the APB
+  port opening from a flop. A clean rerun on the present RTL was started and
+  stopped in detailed routing at the end of the session.
 * Port delays are referenced to one flop of the module, the first that the SDC
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out

@@ -105,17 +105,17 @@ repeated sub-modules and its control part where one slice is over the limit.
 | element ingest | alignment line `ayb_ingest_align` (b) | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
 | combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, c) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
 | combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,354 | +74 | +1,600 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
-| combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | hold met after clock tree synthesis, detailed routing not finished | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
+| combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | hold met after clock tree synthesis, stopped in global routing | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
 | combiner | output rounding `ayb_cmb_round` | 798 | +1,179 | +81 | +1,530 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
 | weight bank | `NUM_DOF=8` (b) | 13,286 | +62 | +106 | +510 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
 | covariance estimator | window control `ayb_cov_win` | 411 | +423 | +84 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
 | covariance estimator | `NUM_MAC=1`, with its 13 RAM macros (b) | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
-| weight solver | control `ayb_solver_ctrl` (b, d) | 1,442 | +472 | +66 | +702 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
+| weight solver | control `ayb_solver_ctrl` | 1,434 | +602 | +66 | +758 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
 | weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
 | weight solver | complex multiply-subtract `ayb_fp_cmsub` (b) | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
-| weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | detailed routing not finished | | | | no | | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
-| weight solver | float adder `ayb_fp_add` as a block | 2,360 | detailed routing not finished | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
+| weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | stopped in detailed routing | | | | no | | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
+| weight solver | float adder `ayb_fp_add` as a block | 2,360 | stopped in detailed routing | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
 
 Rows without a note were laid out in this revision from a clean folder, with
 the present configuration and SDC. The notes mark rows that are not:
@@ -144,6 +144,8 @@ reference pin at both corners after routing.
 | `ayb_cmb_round` | BC | 40 to 42 | +1,530 | +1,750 | +20 | +28 |
 | `ayb_cov_win` | WC | 82 to 89 | +1,193 | +1,223 | +84 | +89 |
 | `ayb_cov_win` | BC | 41 to 44 | +1,544 | +1,547 | +22 | +25 |
+| `ayb_solver_ctrl` | WC | 107 to 115 | +1,212 | +1,413 | +87 | +84 |
+| `ayb_solver_ctrl` | BC | 55 to 59 | +1,538 | +1,628 | +22 | +24 |
 | `ayb_solver_seq` | WC | 113 to 127 | +1,252 | +1,609 | +80 | +87 |
 | `ayb_solver_seq` | BC | 53 to 60 | +1,558 | +1,717 | +22 | +25 |
 
@@ -161,10 +163,12 @@ started at the ideal clock edge while the flops it loads saw the tree's whole
 insertion delay, and modules whose flops are mostly loaded from ports ran out of
 hold buffers. The first adder tree level at full size shows the change. All of
 its 2,176 flops are loaded from input ports. With the reference pin its worst
-hold slack after the tree was built was -119 ps against the 25 ps margin, and
-the repair met the margin with 17,280 buffers, where the earlier attempt stopped
-at -298 ps after 42,175. The hold that remains comes from the uncertainty, the
-margin and the skew between each flop and the reference flop. The misses are in
+hold slack after the tree was built was -119 ps, and the repair raised it to the
+25 ps margin with 17,280 buffers and left +1,256 ps of setup slack, where the
+earlier attempt stopped at -298 ps after 42,175 buffers. The hold that remains
+comes from the uncertainty, the margin and the skew between each flop and the
+reference flop. The run was stopped in global routing to free memory for the
+smaller layouts, so the level has no routed figures. The misses are in
 `doc/known_issues.rst`.
 
 A module over the cell limit can also be laid out from its sub-modules as hard
@@ -173,8 +177,8 @@ platform's power grid for blocks and writes its abstract (LEF and a Liberty
 model for each corner). `make pnr PNR_TOP=<module> PNR_MACROS="<sub-module> ..."`
 then takes those sub-modules as black boxes in synthesis and places their
 abstracts as macros. We have prepared this for the solver's complex
-multiply-subtract, from its float multipliers and adders, but no parent has been
-laid out this way yet.
+multiply-subtract, from its float multipliers and adders. Their block layouts
+were stopped in detailed routing, so no parent has been laid out this way yet.
 
 
 ## Build and test
