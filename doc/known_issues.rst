@@ -107,13 +107,13 @@ Weaknesses
 * ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
   output now drives reset pins only, which that script excludes anyway, so the
   exclusion hides no data path but is no longer needed.
-* Six passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
-  multiplier and alignment line, the combiner lane, the weight bank at
-  ``NUM_DOF=8`` and the covariance MAC) ran before the port delays took the
-  reference pin, four of them also before hold repair moved to
-  ``syn/pnr_hold.tcl``. The README marks them. Clean reruns of the weight bank
-  and the calibration multiplier were started in this revision and stopped
-  unfinished, so none of the six has passed with the present configuration.
+* Five passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
+  line, the combiner lane, the weight bank at ``NUM_DOF=8`` and the covariance
+  MAC) ran before the port delays took the reference pin, three of them also
+  before hold repair moved to ``syn/pnr_hold.tcl``. The README marks them. A
+  clean rerun of the weight bank was started in this revision and stopped in
+  detailed routing, so none of the five has passed with the present
+  configuration.
 * The register file's passing layout in the README ran with the present
   configuration but on the RTL before the registered ADAPTIVE clear and the APB
   port opening from a flop. A clean rerun on the present RTL was started and

@@ -101,7 +101,7 @@ repeated sub-modules and its control part where one slice is over the limit.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | register file | whole (d) | 5,105 | +161 | +58 | +567 | +17 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
 | pre-steering | `NUM_ELEM=1` (a) | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
-| element ingest | calibration multiplier `ayb_ingest_cal` (a) | 13,880 | +602 | +101 | +1,276 | +23 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
+| element ingest | calibration multiplier `ayb_ingest_cal` | 13,880 | +623 | +78 | +1,248 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
 | element ingest | alignment line `ayb_ingest_align` (b) | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
 | combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, c) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
 | combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,354 | +74 | +1,600 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
@@ -138,6 +138,8 @@ reference pin at both corners after routing.
 
 | module | corner | insertion delay (ps) | setup, input (ps) | setup, output (ps) | hold, input (ps) | hold, output (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
+| `ayb_ingest_cal` | WC | 113 to 122 | +623 | +1,678 | +78 | +91 |
+| `ayb_ingest_cal` | BC | 66 to 72 | +1,248 | +1,749 | +21 | +28 |
 | `ayb_cmb_add_level` `COUNT=4 IN_W=38` | WC | 68 to 74 | +1,354 | +1,669 | +74 | +88 |
 | `ayb_cmb_add_level` `COUNT=4 IN_W=38` | BC | 38 to 42 | +1,600 | +1,747 | +21 | +26 |
 | `ayb_cmb_round` | WC | 79 to 86 | +1,179 | +1,677 | +81 | +93 |
