@@ -102,8 +102,8 @@ Weaknesses
   whole block were measured while the register file still gated APB access with
   the synchronized reset and passed the ADAPTIVE clear to the solver without a
   register. The port is now opened by a flop of its own and the solver takes
-  the registered ADAPTIVE bit, and ``make synth`` and the register file's layout
-  have not been run since.
+  the registered ADAPTIVE bit, and ``make synth`` has not been run since. The
+  layouts of the register file and the solver control have, and pass.
 * ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
   output now drives reset pins only, which that script excludes anyway, so the
   exclusion hides no data path but is no longer needed.
@@ -114,10 +114,6 @@ Weaknesses
   clean rerun of the weight bank was started in this revision and stopped in
   detailed routing, so none of the five has passed with the present
   configuration.
-* The register file's passing layout in the README ran with the present
-  configuration but on the RTL before the registered ADAPTIVE clear and the APB
-  port opening from a flop. A clean rerun on the present RTL was started and
-  stopped in detailed routing at the end of the session.
 * Port delays are referenced to one flop of the module, the first that the SDC
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out

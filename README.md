@@ -99,7 +99,7 @@ repeated sub-modules and its control part where one slice is over the limit.
 
 | unit | laid out | cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | routed | DRC | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| register file | whole (d) | 5,105 | +161 | +58 | +567 | +17 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
+| register file | whole | 5,473 | +474 | +66 | +704 | +19 | yes | 0 | `make pnr PNR_TOP=ayb_regs` |
 | pre-steering | `NUM_ELEM=1` (a) | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
 | element ingest | calibration multiplier `ayb_ingest_cal` | 13,880 | +623 | +78 | +1,248 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
 | element ingest | alignment line `ayb_ingest_align` (b) | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
@@ -127,8 +127,6 @@ the present configuration and SDC. The notes mark rows that are not:
   away and the layout holds the tree's pipeline registers but not its adders. Its
   hold was repaired to a 15 ps margin instead of 25, and the run resumed at clock
   tree synthesis from the placement of its first attempt.
-- (d) RTL before the registered ADAPTIVE clear and the APB port opening from a
-  flop.
 
 The port paths of this revision's layouts are below. The insertion delay is the
 clock's arrival at the reference pin, read back from the fastest and the slowest
@@ -138,6 +136,8 @@ reference pin at both corners after routing.
 
 | module | corner | insertion delay (ps) | setup, input (ps) | setup, output (ps) | hold, input (ps) | hold, output (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
+| `ayb_regs` | WC | 124 to 134 | +633 | +1,459 | +78 | +86 |
+| `ayb_regs` | BC | 70 to 76 | +1,261 | +1,644 | +19 | +25 |
 | `ayb_ingest_cal` | WC | 113 to 122 | +623 | +1,678 | +78 | +91 |
 | `ayb_ingest_cal` | BC | 66 to 72 | +1,248 | +1,749 | +21 | +28 |
 | `ayb_cmb_add_level` `COUNT=4 IN_W=38` | WC | 68 to 74 | +1,354 | +1,669 | +74 | +88 |
