@@ -159,38 +159,57 @@ def signed6(value):
     return value - 0x40 if value & 0x20 else value
 
 
-def build_cases(rng):
-    """Scenarios and the script that runs them."""
-    cases = []
-    script = []
-    beams = [Beam(rng, 1, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))]
+def config_lines(beam, b):
+    return [f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beam.writes(b)]
 
-    def scenario(name, sources, noise, loading, adaptive, dead=(), hold=0, abort=0,
-                 reconfigure=None, reset=0):
-        if reconfigure is not None:
-            b, beam = reconfigure
-            beams[b] = beam
-            script.extend(f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beam.writes(b))
-        z_re, z_im = snapshots(rng, sources, noise, dead)
-        r_re, r_im = covariance(z_re, z_im)
-        index = len(cases)
-        cases.append(dict(name=name, r_re=r_re, r_im=r_im, loading=loading, adaptive=adaptive,
-                          beams=list(beams), abort=abort or reset, hold=hold))
-        script.append(f"adaptive {adaptive}")
-        script.append(f"loading {loading:08x}")
-        script.append(f"hold {hold}")
+
+class CaseList:
+    """Cases of one simulation and the script that runs them in order."""
+
+    def __init__(self, beams):
+        self.beams = list(beams)
+        self.cases = []
+        self.script = []
+        for b in range(2):
+            self.script.extend(config_lines(self.beams[b], b))
+
+    def add(self, name, matrix, loading, adaptive, hold=0, abort=0, reconfigure=(), reset=0,
+            expect=None):
+        for b, beam in reconfigure:
+            self.beams[b] = beam
+            self.script.extend(config_lines(beam, b))
+        r_re, r_im = matrix
+        index = len(self.cases)
+        self.cases.append(dict(name=name, r_re=r_re, r_im=r_im, loading=loading,
+                               adaptive=adaptive, beams=list(self.beams), abort=abort or reset,
+                               hold=hold, expect=expect))
+        self.script.append(f"adaptive {adaptive}")
+        self.script.append(f"loading {loading:08x}")
+        self.script.append(f"hold {hold}")
         if reset:
             # the configuration store is reset too, so the host writes it again
-            script.append(f"reset {index} {reset}")
+            self.script.append(f"reset {index} {reset}")
             for b in range(2):
-                script.extend(f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beams[b].writes(b))
+                self.script.extend(config_lines(self.beams[b], b))
         elif abort:
-            script.append(f"abort {index} {abort}")
+            self.script.append(f"abort {index} {abort}")
         else:
-            script.append(f"solve {index}")
+            self.script.append(f"solve {index}")
 
-    for b in range(2):
-        script.extend(f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beams[b].writes(b))
+
+def build_cases(rng):
+    """Scenarios and the script that runs them."""
+    plan = CaseList([Beam(rng, 1, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))])
+
+    def scenario(name, sources, noise, loading, adaptive, dead=(), hold=0, abort=0,
+                 reconfigure=None, reset=0, expect=None):
+        if reconfigure is not None:
+            b, beam = reconfigure
+            plan.beams[b] = beam
+            plan.script.extend(config_lines(beam, b))
+        matrix = covariance(*snapshots(rng, sources, noise, dead))
+        plan.add(name, matrix, loading, adaptive, hold=hold, abort=abort, reset=reset,
+                 expect=expect)
 
     interferers = [(1000.0 * 1000, 0.9, -0.2, 6), (1000.0 * 1000, -1.0, 0.4, 6)]
     signal = [(100.0, 0.3, 0.1, 4)]
@@ -203,7 +222,8 @@ def build_cases(rng):
              reconfigure=(0, Beam(rng, 3, 15, (0.3, 0.1))))
     scenario("abort during the factorization", interferers, 1000.0, 1 << 20, 3, abort=3000)
     scenario("solve after the abort", interferers, 1000.0, 1 << 20, 3)
-    scenario("dead element, zero loading", interferers, 1000.0, 0, 3, dead=(5,))
+    scenario("dead element, zero loading", interferers, 1000.0, 0, 3, dead=(5,),
+             expect=dict(pivot=20, causes=(1, 1)))
     scenario("full-scale interferer", [(3e8, 0.5, 0.0, 8)], 1000.0, 1 << 16, 3)
     scenario("beam 1 manual", interferers, 1000.0, 1 << 20, 1)
     scenario("shift out of range on beam 1", interferers, 1000.0, 1 << 20, 3,
@@ -221,7 +241,153 @@ def build_cases(rng):
     scenario("first solve after the reset", interferers, 1000.0, 1 << 20, 3)
     scenario("no beam adaptive", interferers, 1000.0, 1 << 20, 0)
     scenario("beam 0 manual", interferers, 1000.0, 1 << 20, 2)
-    return cases, script
+    return plan.cases, plan.script
+
+
+# CORNER CASES
+# Each matrix is built to fail, or nearly fail, at a chosen index or in one beam.
+# Rows 7, 15, ..., 63 (p mod 8 = 7) are the last of their group of eight, and
+# row 63 is the last sweep.
+
+
+def dead_taps(rng, sources, noise, taps):
+    z_re, z_im = snapshots(rng, sources, noise)
+    z_re[:, list(taps)] = 0
+    z_im[:, list(taps)] = 0
+    return covariance(z_re, z_im)
+
+
+def zero_diagonal(rng, sources, noise, rows):
+    """A covariance whose diagonal is cleared at rows, so those pivots go negative."""
+    r_re, r_im = covariance(*snapshots(rng, sources, noise))
+    for p in rows:
+        r_re[p, p] = 0
+    return r_re, r_im
+
+
+def growth_matrix(rng, sources, noise, span=32, factor=8, pivot=1 << 20):
+    """Rows 0..span-1 hold L' D L'^H with -factor below the diagonal of L'.
+
+    The factorization of that block is exact and well inside the float range,
+    but L'^-1 and L'^-H have entries up to factor^(span - 1), so a constraint on
+    those rows overflows its own substitution. The other rows hold a window
+    covariance and do not couple to the block.
+    """
+    r_re, r_im = covariance(*snapshots(rng, sources, noise))
+    r_re[:span, :] = 0
+    r_re[:, :span] = 0
+    r_im[:span, :] = 0
+    r_im[:, :span] = 0
+    lower = np.eye(span, dtype=np.int64)
+    for p in range(1, span):
+        lower[p, p - 1] = -factor
+    r_re[:span, :span] = pivot * (lower @ lower.T)
+    return r_re, r_im
+
+
+def restrict(beam, rows):
+    """Clear every constraint entry outside rows."""
+    keep = set(rows)
+    for col in beam.c:
+        for i in range(N):
+            if i not in keep:
+                col[i] = (0, 0)
+    return beam
+
+
+def single_entries(beam, entries):
+    """Constraint column k holds only entries[k] = (row, (re, im))."""
+    for k, (row, value) in enumerate(entries):
+        beam.c[k] = [(0, 0)] * N
+        beam.c[k][row] = value
+    return beam
+
+
+def build_corner_cases(rng):
+    plan = CaseList([Beam(rng, 4, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))])
+    interferers = [(1000.0 * 1000, 0.9, -0.2, 6), (1000.0 * 1000, -1.0, 0.4, 6)]
+    signal = [(100.0, 0.3, 0.1, 4)]
+    both = signal + interferers
+
+    def good():
+        return dict(pivot=None, causes=(0, 0))
+
+    def shared(pivot, adaptive=3):
+        return dict(pivot=pivot, causes=tuple(1 if adaptive >> b & 1 else 0 for b in range(2)))
+
+    # smaller K on both beams at once
+    plan.add("K 4 on both beams", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
+             expect=good())
+    plan.add("K 2 on beam 0 and K 1 on beam 1 after K 4",
+             covariance(*snapshots(rng, interferers, 1000.0)), 1 << 20, 3,
+             reconfigure=[(0, Beam(rng, 2, 15, (0.3, 0.1))), (1, Beam(rng, 1, 15, (-0.4, 0.2)))],
+             expect=good())
+
+    # shared pivot faults at the first, a middle and the last index
+    plan.add("dead tap 0, zero loading", dead_taps(rng, interferers, 1000.0, [0]), 0, 3,
+             expect=shared(0))
+    plan.add("dead tap 63, zero loading", dead_taps(rng, interferers, 1000.0, [63]), 0, 3,
+             hold=1, expect=shared(63))
+    plan.add("K 4 on both beams after the fault at 63",
+             covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
+             reconfigure=[(0, Beam(rng, 4, 15, (0.3, 0.1))), (1, Beam(rng, 4, 15, (-0.4, 0.2)))],
+             expect=good())
+    plan.add("dead tap 31, zero loading", dead_taps(rng, interferers, 1000.0, [31]), 0, 3,
+             expect=shared(31))
+    plan.add("negative pivot 31 from the updates, small loading",
+             zero_diagonal(rng, interferers, 1000.0, [31]), 1 << 10, 3, expect=shared(31))
+    plan.add("negative pivot 63 from the updates, zero loading",
+             zero_diagonal(rng, interferers, 1000.0, [63]), 0, 3, expect=shared(63))
+    plan.add("negative pivots 39 and 63, the first reported",
+             zero_diagonal(rng, interferers, 1000.0, [63, 39]), 1 << 8, 3, expect=shared(39))
+    plan.add("dead tap 63 with beam 1 alone", dead_taps(rng, interferers, 1000.0, [63]), 0, 2,
+             expect=shared(63, adaptive=2))
+    plan.add("dead tap 7 with beam 0 alone", dead_taps(rng, interferers, 1000.0, [7]), 0, 1,
+             expect=shared(7, adaptive=1))
+
+    # faults of one beam's own solve
+    plan.add("non-finite back substitution in beam 0 only",
+             growth_matrix(rng, interferers, 1000.0), 0, 3,
+             reconfigure=[(0, single_entries(Beam(rng, 1, 15, (0.3, 0.1)), [(31, (16384, 0))])),
+                          (1, restrict(Beam(rng, 2, 15, (-0.4, 0.2)), range(32, N)))],
+             expect=dict(pivot=None, causes=(3, 0)))
+    plan.add("non-finite back substitution in beam 1 only",
+             growth_matrix(rng, interferers, 1000.0), 0, 3, hold=1,
+             reconfigure=[(0, restrict(Beam(rng, 3, 15, (0.3, 0.1)), range(32, N))),
+                          (1, single_entries(Beam(rng, 2, 15, (-0.4, 0.2)),
+                                             [(31, (16384, 0)), (30, (0, 12000))]))],
+             expect=dict(pivot=None, causes=(0, 3)))
+    plan.add("overflow in beam 1's forward substitution",
+             growth_matrix(rng, interferers, 1000.0), 0, 3,
+             reconfigure=[(1, single_entries(Beam(rng, 2, 15, (-0.4, 0.2)),
+                                             [(0, (16384, 0)), (40, (0, 12000))]))],
+             expect=dict(pivot=None, causes=(0, 2)))
+    plan.add("K 1 on beam 1 after its overflow", covariance(*snapshots(rng, both, 1000.0)),
+             1 << 20, 3, reconfigure=[(1, Beam(rng, 1, 15, (-0.4, 0.2)))], expect=good())
+    zero_column = Beam(rng, 3, 15, (-0.4, 0.2))
+    zero_column.c[1] = [(0, 0)] * N
+    plan.add("Gram pivot fault in beam 1 only", covariance(*snapshots(rng, interferers, 1000.0)),
+             1 << 20, 3, reconfigure=[(0, Beam(rng, 4, 15, (0.3, 0.1))), (1, zero_column)],
+             expect=dict(pivot=None, causes=(0, 2)))
+
+    # interrupted solves followed by smaller K
+    plan.add("abort in the bank writes", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
+             reconfigure=[(1, Beam(rng, 4, 15, (-0.4, 0.2)))], abort=12990)
+    plan.add("K 1 on both beams after the abort",
+             covariance(*snapshots(rng, interferers, 1000.0)), 1 << 20, 3,
+             reconfigure=[(0, Beam(rng, 1, 15, (0.3, 0.1))), (1, Beam(rng, 1, 15, (-0.4, 0.2)))],
+             expect=good())
+    plan.add("reset in the last sweeps", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
+             reconfigure=[(0, Beam(rng, 4, 15, (0.3, 0.1))), (1, Beam(rng, 4, 15, (-0.4, 0.2)))],
+             reset=10000)
+    plan.add("K 2 and 3 right after the reset",
+             covariance(*snapshots(rng, interferers, 1000.0)), 1 << 20, 3,
+             reconfigure=[(0, Beam(rng, 2, 15, (0.3, 0.1))), (1, Beam(rng, 3, 15, (-0.4, 0.2)))],
+             expect=good())
+    return plan.cases, plan.script
+
+
+CASE_SETS = {"main": build_cases, "corner": build_corner_cases}
 
 
 def parse_output(path):
@@ -300,6 +466,15 @@ def check(cases, solves, aborts, tb_errors):
             if expected is not None:
                 verdict(name + " status", out["status"] == expected.status_word(),
                         f"status {out['status']:08x}, model {expected.status_word():08x}")
+            if expected is not None and case["expect"] is not None:
+                # the scenario must still provoke the outcome it was built for
+                want = case["expect"]
+                causes = tuple(r.cause if r else 0 for r in expected.beams)
+                pivot = expected.pivot if expected.shared_fault else None
+                verdict(name + " model outcome as built",
+                        pivot == want["pivot"] and causes == want["causes"],
+                        f"model gives pivot {pivot} and causes {causes}, the case was built "
+                        f"for pivot {want['pivot']} and causes {want['causes']}")
 
         for b in range(2):
             bname = f"{name} beam {b}"
@@ -341,12 +516,6 @@ def check(cases, solves, aborts, tb_errors):
             verdict(bname + " constraints", np.all(miss <= limit),
                     f"constraint miss {miss.max():.3g} over {limit:.3g}")
 
-    # Dead element with zero loading must fault at its first index.
-    for index, case in enumerate(cases):
-        if case["name"].startswith("dead") and index in solves:
-            status = solves[index]["status"]
-            verdict(f"case {index} shared fault at pivot 20", (status & 1) and
-                    ((status >> 8) & 0x3F) == 20, f"status {status:08x}")
     for adaptive, held, cycles in sorted(cycles_seen):
         print(f"SOLVE_CYCLES {cycles} with ADAPTIVE {adaptive:02b} and {held} held cycles "
               f"(target {CYCLE_TARGET})")
@@ -360,6 +529,8 @@ def main():
     parser.add_argument("--sim", required=True)
     parser.add_argument("--work", required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--set", default="main", choices=sorted(CASE_SETS),
+                        help="list of cases to run")
     parser.add_argument("--verbose", action="store_true")
     parser.add_argument("--sim-args", default="", help="extra plusargs of the simulation")
     args = parser.parse_args()
@@ -368,7 +539,7 @@ def main():
     work = pathlib.Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    cases, script = build_cases(rng)
+    cases, script = CASE_SETS[args.set](rng)
     cov_lines = []
     for case in cases:
         cov_lines.extend(cov_rows(case["r_re"], case["r_im"]))

@@ -3,8 +3,10 @@ SOLVER_BUILD := $(BUILD)/solver
 .PHONY: test-solver
 TEST_TARGETS += test-solver
 
+# The corner cases run in a second simulation of the same build, and the two
+# coverage files are merged into the one that make coverage reads.
 test-solver:
-	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage.dat
+	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage*.dat
 	mkdir -p $(SOLVER_BUILD)
 	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) \
 	  -Wno-fatal -Wno-lint -Wno-style \
@@ -12,5 +14,9 @@ test-solver:
 	  +incdir+rtl/include -F rtl/common/common.f \
 	  -F rtl/solver/solver.f dv/checkers/ayb_solver_chk.sv dv/unit/solver/tb_solver.sv
 	$(PYTHON) dv/unit/solver/run_solver.py --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
-	  --work $(SOLVER_BUILD)/run --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage.dat
+	  --work $(SOLVER_BUILD)/run --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage_main.dat
+	$(PYTHON) dv/unit/solver/run_solver.py --set corner --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
+	  --work $(SOLVER_BUILD)/corner --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage_corner.dat
+	verilator_coverage --write $(SOLVER_BUILD)/coverage.dat \
+	  $(SOLVER_BUILD)/coverage_main.dat $(SOLVER_BUILD)/coverage_corner.dat
 	echo "test-solver ok" > $(SOLVER_BUILD)/record.txt
