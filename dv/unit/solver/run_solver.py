@@ -368,7 +368,13 @@ def build_corner_cases(rng):
     zero_column.c[1] = [(0, 0)] * N
     plan.add("Gram pivot fault in beam 1 only", covariance(*snapshots(rng, interferers, 1000.0)),
              1 << 20, 3, reconfigure=[(0, Beam(rng, 4, 15, (0.3, 0.1))), (1, zero_column)],
-             expect=dict(pivot=None, causes=(0, 2)))
+             expect=dict(pivot=None, causes=(0, 2), gram=(-1, 1)))
+    last_zero = Beam(rng, 4, 15, (0.3, 0.1))
+    last_zero.c[3] = [(0, 0)] * N
+    plan.add("last Gram pivot fault in beam 0 only",
+             covariance(*snapshots(rng, interferers, 1000.0)), 1 << 20, 3,
+             reconfigure=[(0, last_zero), (1, Beam(rng, 4, 15, (-0.4, 0.2)))],
+             expect=dict(pivot=None, causes=(2, 0), gram=(3, -1)))
 
     # interrupted solves followed by smaller K
     plan.add("abort in the bank writes", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
@@ -471,10 +477,13 @@ def check(cases, solves, aborts, tb_errors):
                 want = case["expect"]
                 causes = tuple(r.cause if r else 0 for r in expected.beams)
                 pivot = expected.pivot if expected.shared_fault else None
+                gram = tuple(r.gram_fault_index if r else -1 for r in expected.beams)
                 verdict(name + " model outcome as built",
-                        pivot == want["pivot"] and causes == want["causes"],
-                        f"model gives pivot {pivot} and causes {causes}, the case was built "
-                        f"for pivot {want['pivot']} and causes {want['causes']}")
+                        pivot == want["pivot"] and causes == want["causes"] and
+                        gram == want.get("gram", gram),
+                        f"model gives pivot {pivot}, causes {causes} and Gram pivots {gram}, the "
+                        f"case was built for pivot {want['pivot']}, causes {want['causes']} "
+                        f"and Gram pivots {want.get('gram', 'any')}")
 
         for b in range(2):
             bname = f"{name} beam {b}"
