@@ -541,6 +541,16 @@ because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
        armed index
    * - ``adapt_partial_update``
      - partial update after a commit keeps the other committed fields
+   * - ``adapt_dead_first``
+     - as ``adapt_dead`` with element 0 dead, so the zero pivot is index 0
+   * - ``adapt_dead_last``
+     - as ``adapt_dead`` with element 15 dead and K = 4 and 1, so the zero pivot
+       is index 60, in the last group of eight rows
+   * - ``adapt_beam1_fault``
+     - beam 1's second constraint column written as zeros, so beam 1 alone falls
+       back with a Gram pivot fault while beam 0 solves the same window; then
+       K = 2 and 1 committed on both beams and solved; then beam 1 alone with
+       the zero column again
 
 Register, interrupt and reset tests
 -----------------------------------
@@ -1019,6 +1029,121 @@ whose read-out completed.
    * - last pair
      - last write-back 140 to 141 cycles after the window-end beat in all 12,
        against 144
+
+Solver unit test
+----------------
+
+``make test-solver`` builds ``ayb_solver`` with its testbench (``dv/unit/solver``)
+once and runs it twice. The first run holds the cases listed in *Weight solver*
+(section Verification). The second (``run_solver.py --set corner``) holds
+covariances and constraints that are built to fail, or nearly fail, at a chosen
+index or in one beam's own solve. The cases run back to back in one simulation,
+so every case also starts from the state that the case before it left.
+
+Every solve of both runs is checked against the bit-accurate model: the status
+word, the 64 weights and the exponent of each beam, the fallback to the committed
+quiescent set, and SOLVE_CYCLES against the specified value of the beams taking
+part, less the 12 clocks by which the testbench hands over earlier, plus the held
+cycles. A beam that solves is also checked against SciPy and against its
+constraints. Each corner case further checks that the model still gives the pivot
+index and beam causes that the case was built for, so that a change of the model
+or of the generator cannot turn a fault case into a clean one unnoticed.
+
+The diagonal update and the right-hand-side row of index p belong to lane p mod 8,
+so rows 7, 15, ..., 63 are the last lane's, and row 63 is also the last sweep.
+The matrices are built in three ways:
+
+* a dead tap, whose snapshot column is zero, gives an exactly zero pivot at its
+  index with zero loading, and every update of that row is zero;
+* a cleared diagonal entry with the row kept gives a negative pivot at that
+  index, reached only through the updates of the earlier sweeps;
+* a growth block on rows 0..31 (L' D L'^H with -8 below the diagonal of L' and D
+  = 2^20) factors exactly, but a constraint on those rows overflows its own
+  substitution. The other rows hold a window covariance and do not couple to the
+  block, so a beam whose constraints lie on rows 32..63 solves normally.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - case
+     - settings
+     - built for
+   * - K 4 on both beams, then K 2 on beam 0 and K 1 on beam 1
+     - loading 2^20 / 2^24
+     - clean solves, stale columns k >= K left in the store
+   * - dead tap 0
+     - zero loading
+     - shared fault, pivot 0
+   * - dead tap 63, random holds on beam 1
+     - zero loading
+     - shared fault, pivot 63
+   * - K 4 on both beams after the fault at 63
+     - new constraints on both beams
+     - clean solve
+   * - dead tap 31
+     - zero loading
+     - shared fault, pivot 31
+   * - cleared diagonal 31
+     - loading 2^10 / 2^24
+     - shared fault, pivot 31
+   * - cleared diagonal 63
+     - zero loading
+     - shared fault, pivot 63
+   * - cleared diagonals 39 and 63
+     - loading 2^8 / 2^24
+     - shared fault, pivot 39
+   * - dead tap 63, beam 1 alone
+     - zero loading
+     - cause 1 on beam 1, 0 on beam 0
+   * - dead tap 7, beam 0 alone
+     - zero loading
+     - cause 1 on beam 0, 0 on beam 1
+   * - growth block, beam 0 K = 1 on row 31
+     - beam 1 K = 2 on rows 32..63
+     - non-finite back substitution, cause 3 on beam 0 only
+   * - growth block, beam 1 K = 2 on rows 30 and 31, random holds on beam 1
+     - beam 0 K = 3 on rows 32..63
+     - cause 3 on beam 1 only
+   * - growth block, beam 1 K = 2 with a column on row 0
+     - beam 0 as before
+     - overflow of beam 1's Gram sums, cause 2 on beam 1 only
+   * - K 1 on beam 1 after its overflow
+     - window covariance
+     - clean solve
+   * - beam 1 K = 3 with column 1 zero, beam 0 K = 4
+     - loading 2^20 / 2^24
+     - cause 2 on beam 1 only, Gram pivot 1
+   * - beam 0 K = 4 with column 3 zero, beam 1 K = 4
+     - loading 2^20 / 2^24
+     - cause 2 on beam 0 only, Gram pivot 3
+   * - abort 12,990 clocks after the hand-over, in the bank writes, then K 1 on
+       both beams
+     - loading 2^20 / 2^24
+     - no write after the abort, then a clean solve
+   * - reset 10,000 clocks after the hand-over, in the last sweeps, then K 2 and 3
+     - configuration written again after the reset
+     - solver idle after the reset, then a clean solve
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result (``make test-solver``)
+   * - checks
+     - 193 and 242 pass in the two runs, none fail
+   * - SOLVE_CYCLES
+     - 13,153 (beam 0), 13,155 (beam 1), 13,219 (both) and 13,239 to 13,241
+       with 20 to 22 held cycles, each equal to its expected value
+
+At the top level, ``adapt_dead_first``, ``adapt_dead_last`` and
+``adapt_beam1_fault`` (see *Adaptive tests*) take the same faults through the
+estimator and the register file. We ran them with ``dv/tb/run_tests.py`` and two
+jobs on seeds 1 and 2, and all 6 runs pass. The model and the design agree on a
+shared fault at pivot 0 with element 0 dead and at pivot 60 with element 15 dead,
+on cause 2 for beam 1 alone while beam 0 solves, and on SOLVE_CYCLES of 13,231
+with both beams and 13,167 with beam 1 alone.
 
 Gate-level tests
 ----------------

@@ -277,9 +277,9 @@ task automatic test_adapt_fallback_qw();
 endtask
 
 // DEAD ELEMENT: ZERO LOADING FALLS BACK, NONZERO LOADING SOLVES
-task automatic test_adapt_dead();
+task automatic test_adapt_dead(string name = "adapt_dead");
   max_cycles = 150000;
-  adapt_setup("adapt_dead", "main", 2'b11, 0);
+  adapt_setup(name, "main", 2'b11, 0);
   wr(AYB_REG_LOADING, 32'h0);
   adapt_start(1'b0);
   adapt_wait_solve();
@@ -598,6 +598,36 @@ task automatic test_adapt_partial_update();
   tick(100);
 endtask
 
+// GRAM PIVOT FAULT IN BEAM 1 ONLY, THEN SMALLER K ON BOTH BEAMS
+// Beam 1's second constraint column is zero, so its own constraint solve fails
+// while beam 0 solves the same window. The last window has beam 1 alone.
+task automatic test_adapt_beam1_fault();
+  max_cycles = 150000;
+  adapt_setup("adapt_i2", "zero1", 2'b11, 0);
+  adapt_start(1'b0);
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    adapt_config("k1", b);
+    adapt_commit(b);
+    adapt_wait_commit(b);
+  end
+  adapt_start(1'b0);
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+
+  adapt_config("zero1", 1);
+  adapt_commit(1);
+  adapt_wait_commit(1);
+  adapt_mode(0, 1'b0);
+  adapt_start(1'b0);
+  adapt_wait_solve();
+  adapt_collect(2'b10);
+  rd_only(AYB_REG_INT_STATUS);
+  tick(100);
+endtask
+
 task automatic run_adaptive_test(string name, output bit known);
   known = 1'b1;
   case (name)
@@ -608,6 +638,9 @@ task automatic run_adaptive_test(string name, output bit known);
     "adapt_kseq": test_adapt_kseq();
     "adapt_fallback_qw": test_adapt_fallback_qw();
     "adapt_dead": test_adapt_dead();
+    "adapt_dead_first": test_adapt_dead("adapt_dead0");
+    "adapt_dead_last": test_adapt_dead("adapt_dead15");
+    "adapt_beam1_fault": test_adapt_beam1_fault();
     "adapt_full": test_adapt_full();
     "adapt_swap_last": test_adapt_swap_last();
     "adapt_reset": test_adapt_reset();

@@ -94,6 +94,8 @@ TB_TESTS += adapt_meet_end:1 adapt_meet_last:1 adapt_meet_write:1 adapt_meet_com
 	adapt_meet_engine:1
 TB_TESTS += adapt_meet_take:1 adapt_meet_done:1 adapt_meet_point:1 \
 	adapt_meet_solve_end:1
+TB_TESTS += adapt_dead_first:1 adapt_dead_first:2 adapt_dead_last:1 adapt_dead_last:2 \
+	adapt_beam1_fault:1 adapt_beam1_fault:2
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.

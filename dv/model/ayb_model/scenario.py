@@ -41,6 +41,7 @@ class BeamSetup:
     gain: float = 0.5  # c_0^H w, with c_0 the look vector scaled to fit Q1.15
     delay: float = 1.5  # group delay of the constrained response, samples
     quiescent_exp: int = -3
+    zero_column: int = -1  # a constraint column written as zeros, so its Gram pivot fails
 
 
 @dataclasses.dataclass
@@ -207,6 +208,8 @@ def constraint_set(setup):
     f_int[0] = round(setup.gain * 2**RESP_FRAC)
     cap = 2**CONS_FRAC - 1
     c_int = np.clip(c_int.real, -cap, cap) + 1j * np.clip(c_int.imag, -cap, cap)
+    if 0 <= setup.zero_column < setup.num_cons:
+        c_int[:, setup.zero_column] = 0
     return c_int, f_int
 
 
@@ -331,7 +334,12 @@ CASES = {
     "adapt_i2": Scenario(
         name="adapt_i2", seed=102, length=1 << 16, noise_power=NOISE,
         interferers=[Source(40.0, 80.0, INR30), Source(55.0, 300.0, INR30)],
-        configs={"main": _beams(3, 2, ttd0=5, ttd1=2)}),
+        configs={
+            "main": _beams(3, 2, ttd0=5, ttd1=2),
+            "zero1": [_beams(3, 2, ttd0=5, ttd1=2)[0],
+                      dataclasses.replace(_beams(3, 2, ttd0=5, ttd1=2)[1], zero_column=1)],
+            "k1": _beams(2, 1, ttd0=5, ttd1=2),
+        }),
     "adapt_i3": Scenario(
         name="adapt_i3", seed=103, length=1 << 17, noise_power=NOISE,
         interferers=[Source(40.0, 80.0, INR30), Source(55.0, 300.0, INR30),
@@ -350,6 +358,14 @@ CASES = {
         name="adapt_dead", seed=104, length=1 << 16, noise_power=NOISE,
         interferers=[Source(40.0, 80.0, INR30), Source(55.0, 300.0, INR30)],
         configs={"main": _beams(2, 1)}, dead_element=6),
+    "adapt_dead0": Scenario(
+        name="adapt_dead0", seed=106, length=1 << 16, noise_power=NOISE,
+        interferers=[Source(40.0, 80.0, INR30), Source(55.0, 300.0, INR30)],
+        configs={"main": _beams(3, 2)}, dead_element=0),
+    "adapt_dead15": Scenario(
+        name="adapt_dead15", seed=107, length=1 << 16, noise_power=NOISE,
+        interferers=[Source(40.0, 80.0, INR30), Source(25.0, 150.0, INR30)],
+        configs={"main": _beams(4, 1)}, dead_element=15),
     "adapt_full": Scenario(
         name="adapt_full", seed=105, length=1 << 16, noise_power=NOISE,
         interferers=[Source(30.0, 250.0, FULL_SCALE)],
