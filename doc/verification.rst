@@ -1037,8 +1037,9 @@ Solver unit test
 once and runs it twice. The first run holds the cases listed in *Weight solver*
 (section Verification). The second (``run_solver.py --set corner``) holds
 covariances and constraints that are built to fail, or nearly fail, at a chosen
-index or in one beam's own solve. The cases run back to back in one simulation,
-so every case also starts from the state that the case before it left.
+index or in one beam's own solve. It starts from random power-up state
+(``+verilator+rand+reset+2`` with seed 3), and the cases run back to back, so
+every case also starts from the state that the case before it left.
 
 Every solve of both runs is checked against the bit-accurate model: the status
 word, the 64 weights and the exponent of each beam, the fallback to the committed

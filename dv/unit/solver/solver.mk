@@ -3,8 +3,9 @@ SOLVER_BUILD := $(BUILD)/solver
 .PHONY: test-solver
 TEST_TARGETS += test-solver
 
-# The corner cases run in a second simulation of the same build, and the two
-# coverage files are merged into the one that make coverage reads.
+# The corner cases run in a second simulation of the same build, from random
+# power-up state, and the two coverage files are merged into the one that make
+# coverage reads.
 test-solver:
 	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage*.dat
 	mkdir -p $(SOLVER_BUILD)
@@ -16,7 +17,9 @@ test-solver:
 	$(PYTHON) dv/unit/solver/run_solver.py --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
 	  --work $(SOLVER_BUILD)/run --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage_main.dat
 	$(PYTHON) dv/unit/solver/run_solver.py --set corner --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
-	  --work $(SOLVER_BUILD)/corner --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage_corner.dat
+	  --work $(SOLVER_BUILD)/corner \
+	  --sim-args "+verilator+rand+reset+2 +verilator+seed+3 \
+	  +verilator+coverage+file+$(SOLVER_BUILD)/coverage_corner.dat"
 	verilator_coverage --write $(SOLVER_BUILD)/coverage.dat \
 	  $(SOLVER_BUILD)/coverage_main.dat $(SOLVER_BUILD)/coverage_corner.dat
 	echo "test-solver ok" > $(SOLVER_BUILD)/record.txt

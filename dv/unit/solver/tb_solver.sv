@@ -110,8 +110,10 @@ module tb_solver;
     cov_valid_pipe  <= {cov_valid_pipe[COV_LAT-2:0], sol_cov_rd_en};
     cov_row_pipe[0] <= sol_cov_rd_row;
     for (int k = 1; k < COV_LAT; k++) cov_row_pipe[k] <= cov_row_pipe[k-1];
-    if (sol_cov_rd_en && !cov_win_ready) begin
-      $display("ERROR: covariance read while the window is not ready");
+    // Flops with an asynchronous reset keep their power-up value until the first
+    // edge in reset, so the check starts with the reset released.
+    if (rst_n && sol_cov_rd_en && !cov_win_ready) begin
+      $display("ERROR: covariance read while the window is not ready at %0t", $time);
       errors++;
     end
   end
