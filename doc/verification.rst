@@ -1071,7 +1071,7 @@ The matrices are built in three ways:
      - settings
      - built for
    * - K 4 on both beams, then K 2 on beam 0 and K 1 on beam 1
-     - loading 2^20 / 2^24
+     - LOADING 2^20
      - clean solves, stale columns k >= K left in the store
    * - dead tap 0
      - zero loading
@@ -1086,13 +1086,13 @@ The matrices are built in three ways:
      - zero loading
      - shared fault, pivot 31
    * - cleared diagonal 31
-     - loading 2^10 / 2^24
+     - LOADING 2^10
      - shared fault, pivot 31
    * - cleared diagonal 63
      - zero loading
      - shared fault, pivot 63
    * - cleared diagonals 39 and 63
-     - loading 2^8 / 2^24
+     - LOADING 2^8
      - shared fault, pivot 39
    * - dead tap 63, beam 1 alone
      - zero loading
@@ -1113,14 +1113,14 @@ The matrices are built in three ways:
      - window covariance
      - clean solve
    * - beam 1 K = 3 with column 1 zero, beam 0 K = 4
-     - loading 2^20 / 2^24
+     - LOADING 2^20
      - cause 2 on beam 1 only, Gram pivot 1
    * - beam 0 K = 4 with column 3 zero, beam 1 K = 4
-     - loading 2^20 / 2^24
+     - LOADING 2^20
      - cause 2 on beam 0 only, Gram pivot 3
    * - abort 12,990 clocks after the hand-over, in the bank writes, then K 1 on
        both beams
-     - loading 2^20 / 2^24
+     - LOADING 2^20
      - no write after the abort, then a clean solve
    * - reset 10,000 clocks after the hand-over, in the last sweeps, then K 2 and 3
      - configuration written again after the reset
@@ -1134,9 +1134,9 @@ The matrices are built in three ways:
      - result (``make test-solver``)
    * - checks
      - 193 and 242 pass in the two runs, none fail
-   * - SOLVE_CYCLES
-     - 13,153 (beam 0), 13,155 (beam 1), 13,219 (both) and 13,239 to 13,241
-       with 20 to 22 held cycles, each equal to its expected value
+   * - SOLVE_CYCLES in the corner run
+     - 13,153 with beam 0 alone, 13,155 with beam 1 alone, 13,219 with both
+       and 13,237 with both and 18 held cycles, each equal to its expected value
 
 At the top level, ``adapt_dead_first``, ``adapt_dead_last`` and
 ``adapt_beam1_fault`` (see *Adaptive tests*) take the same faults through the
