@@ -100,10 +100,6 @@ text check fails and the entry must be looked at again.
    * - ``ayb_fp_rsqrt_seed`` default of the seed table
      - unreachable
      - the case lists all 128 values of the 7-bit index
-   * - ``ayb_solver_colbuf`` defaults of the x and y operand selects
-     - unreachable
-     - the sequencer issues source codes 0 to 4 only and its select register is
-       loaded every clock
    * - ``ayb_solver_ctrl`` default of ``ctl_state``
      - unreachable
      - the state register is reset and assigned named states only

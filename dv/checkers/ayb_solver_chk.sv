@@ -71,6 +71,148 @@ module ayb_solver_lane_chk (
 
 endmodule
 
+module ayb_solver_colbuf_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [223:0] lane_sel,
+    input logic [  7:0] res_valid,
+    input logic [103:0] res_tag,
+    input logic [  5:0] buf_piv,
+    input logic [  7:0] load_a_we,
+    input logic [ 47:0] load_a_idx,
+    input logic         back_t_we,
+    input logic [  5:0] back_t_idx
+);
+
+  localparam int LANES = 8;
+  localparam int SEL_W = 28;
+  localparam int TAG_W = 13;
+  localparam logic [3:0] K_MAT = 4'd1;
+  localparam logic [3:0] K_DIAG = 4'd2;
+  localparam logic [3:0] K_RHS = 4'd3;
+  localparam logic [3:0] K_GRAM = 4'd4;
+  localparam logic [3:0] K_SCN = 4'd5;
+  localparam logic [3:0] K_SCZ = 4'd6;
+  localparam logic [3:0] K_TACC = 4'd7;
+  localparam logic [2:0] X_Z_NXT = 3'd2;
+  localparam logic [1:0] ACC_D = 2'd1;
+  localparam logic [1:0] ACC_G = 2'd2;
+  localparam logic [1:0] ACC_T = 2'd3;
+
+  // Lane that keeps the pairs at distance d or 64 - d, from the distance plan of
+  // the weight solver schedule.
+  function automatic int owner(input logic [5:0] offset);
+    int distance;
+    owner = -1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        distance = (slot == 0) ? lane + 1 : (slot == 1) ? 16 - lane :
+                   (slot == 2) ? 17 + lane : 32 - lane;
+        if (int'(offset) == distance || (distance != 32 && int'(offset) == 64 - distance)) begin
+          owner = lane;
+        end
+      end
+    end
+  endfunction
+
+  logic [LANES-1:0] pivot_row_write;
+  logic [LANES-1:0] pivot_diag_write;
+  logic             t_two_writers;
+  logic             t_two_beams;
+
+  always_comb begin
+    logic [5:0] rows [LANES+1];
+    logic       live [LANES+1];
+    logic       read_beam0;
+    logic       read_beam1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      pivot_row_write[lane] = res_valid[lane] && res_tag[TAG_W*lane+:4] == K_RHS &&
+          res_tag[TAG_W*lane+10];
+      pivot_diag_write[lane] = res_valid[lane] && res_tag[TAG_W*lane+:4] == K_DIAG &&
+          res_tag[TAG_W*lane+10];
+      live[lane] = res_valid[lane] && res_tag[TAG_W*lane+:4] == K_TACC;
+      rows[lane] = res_tag[TAG_W*lane+4+:6];
+    end
+    live[LANES] = back_t_we;
+    rows[LANES] = back_t_idx;
+    t_two_writers = 1'b0;
+    for (int first = 0; first <= LANES; first++) begin
+      for (int second = first + 1; second <= LANES; second++) begin
+        if (live[first] && live[second] && rows[first] == rows[second]) begin
+          t_two_writers = 1'b1;
+        end
+      end
+    end
+    read_beam0 = 1'b0;
+    read_beam1 = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_sel[SEL_W*lane+26+:2] == ACC_T) begin
+        if (lane_sel[SEL_W*lane+25]) read_beam1 = 1'b1;
+        else read_beam0 = 1'b1;
+      end
+    end
+    t_two_beams = read_beam0 && read_beam1;
+  end
+
+  // RESULT PLACEMENT
+  // Every result must land in the bank of the lane that produced it. A pivot
+  // column entry is placed by its offset from the pivot, the other own-row
+  // kinds by their index.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    wire [3:0] kind = res_tag[TAG_W*lane+:4];
+    wire [5:0] index = res_tag[TAG_W*lane+4+:6];
+    wire [5:0] offset = index - buf_piv;
+    wire [SEL_W-1:0] sel = lane_sel[SEL_W*lane+:SEL_W];
+
+    a_column_result_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (res_valid[lane] && kind == K_MAT && res_tag[TAG_W*lane+10]) |-> owner(offset) == lane);
+
+    a_column_load_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_a_we[lane] |-> owner(load_a_idx[6*lane+:6]) == lane);
+
+    a_row_result_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (res_valid[lane] && (kind == K_DIAG || kind == K_SCN)) |-> index[2:0] == lane);
+
+    a_gram_result_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (res_valid[lane] && kind == K_GRAM) |-> (index[2:0] == lane && index < 20));
+
+    a_scaled_z_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (res_valid[lane] && kind == K_SCZ) |-> index == lane);
+
+    // own-row reads
+    a_diag_read_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel[27:26] == ACC_D |-> sel[21:19] == lane);
+
+    a_gram_read_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel[27:26] == ACC_G |-> (sel[21:19] == lane && sel[24:19] < 20));
+
+    a_z_read_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel[9:7] == X_Z_NXT |-> sel[3:1] == lane);
+  end
+
+  // SHARED PATHS
+  a_pivot_row_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pivot_row_write));
+
+  a_pivot_diag_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pivot_diag_write));
+
+  a_t_one_writer_per_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !t_two_writers);
+
+  a_t_read_one_beam :
+  assert property (@(posedge clk) disable iff (!rst_n) !t_two_beams);
+
+endmodule
+
 bind ayb_solver ayb_solver_chk u_solver_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -97,4 +239,17 @@ bind ayb_solver_lane ayb_solver_lane_chk u_lane_chk (
     .op_rhs_addr      (op_rhs_addr),
     .rhs_we_res       (rhs_we_res),
     .load_rhs_we      (load_rhs_we)
+);
+
+bind ayb_solver_colbuf ayb_solver_colbuf_chk u_colbuf_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lane_sel  (lane_sel),
+    .res_valid (res_valid),
+    .res_tag   (res_tag),
+    .buf_piv   (buf_piv),
+    .load_a_we (load_a_we),
+    .load_a_idx(load_a_idx),
+    .back_t_we (back_t_we),
+    .back_t_idx(back_t_idx)
 );

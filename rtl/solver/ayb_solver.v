@@ -437,6 +437,7 @@ module ayb_solver (
       .res_data      (res_data),
       .buf_advance   (ctl_advance),
       .buf_gram_clear(ctl_gram_clear),
+      .buf_piv       (ctl_piv[5:0]),
       .load_a_we     (load_a_we),
       .load_a_idx    (load_a_idx),
       .load_a_data   (load_a_data),

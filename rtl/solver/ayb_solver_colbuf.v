@@ -1,4 +1,4 @@
-// Solver column buffers, diagonal, Gram sums and back-substitution vectors with the lane operand muxes.
+// Solver column buffers, diagonal, Gram sums and T vectors, each entry written by the lane that owns it.
 module ayb_solver_colbuf (
     input  wire          clk,
     input  wire          rst_n,
@@ -13,6 +13,7 @@ module ayb_solver_colbuf (
     // CONTROL
     input  wire          buf_advance,
     input  wire          buf_gram_clear,
+    input  wire [   5:0] buf_piv,
     // LOADER
     input  wire [   7:0] load_a_we,
     input  wire [  47:0] load_a_idx,
@@ -54,6 +55,7 @@ module ayb_solver_colbuf (
 
   localparam integer LANES = 8;
   localparam integer N = 64;
+  localparam integer RANGES = 8;
   localparam integer SEL_W = 28;
   localparam integer TAG_W = 13;
   localparam integer GRAM_E = 20;
@@ -84,58 +86,334 @@ module ayb_solver_colbuf (
   localparam [3:0] K_SCZ = 4'd6;
   localparam [3:0] K_TACC = 4'd7;
 
-  // STORAGE
-  reg [63:0] buf_a_cur[0:N-1];
-  reg [63:0] buf_a_nxt[0:N-1];
-  reg [63:0] buf_n_cur[0:N-1];
-  reg [63:0] buf_n_nxt[0:N-1];
-  reg [31:0] buf_diag[0:N-1];
-  reg [63:0] buf_z_cur[0:7];
-  reg [63:0] buf_z_nxt[0:7];
-  reg [63:0] buf_zq_cur[0:7];
-  reg [63:0] buf_zq_nxt[0:7];
-  reg [63:0] buf_gram[0:31];  // 20 used, indexed by a 5-bit field
-  reg [63:0] buf_vec0[0:N-1];
-  reg [63:0] buf_vec1[0:N-1];
+  // RESULT FIELDS
+  // A pivot-column result is placed by its offset from the pivot, which is one
+  // of the eight distances d or 64 - d that its lane keeps.
+  wire [  LANES-1:0] res_column;
+  wire [  LANES-1:0] res_diag;
+  wire [  LANES-1:0] res_pivot_row;
+  wire [  LANES-1:0] res_gram;
+  wire [  LANES-1:0] res_scaled;
+  wire [  LANES-1:0] res_scaled_z;
+  wire [  LANES-1:0] res_t;
+  wire [  LANES-1:0] res_beam;
+  wire [  LANES-1:0] res_conj;
+  wire [6*LANES-1:0] res_idx;
+  wire [6*LANES-1:0] res_offset;
 
-  // OPERAND MUXES
-  integer lane;
-  reg [SEL_W-1:0] sel;
-  reg [511:0] pick_acc;
-  reg [511:0] pick_x;
-  reg [511:0] pick_y;
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_res
+      wire [TAG_W-1:0] tag = res_tag[TAG_W*lane+:TAG_W];
+      wire             live = res_valid[lane];
+
+      assign res_column[lane] = live & (tag[3:0] == K_MAT) & tag[10];
+      assign res_diag[lane] = live & (tag[3:0] == K_DIAG);
+      assign res_pivot_row[lane] = live & (tag[3:0] == K_RHS) & tag[10];
+      assign res_gram[lane] = live & (tag[3:0] == K_GRAM);
+      assign res_scaled[lane] = live & (tag[3:0] == K_SCN);
+      assign res_scaled_z[lane] = live & (tag[3:0] == K_SCZ);
+      assign res_t[lane] = live & (tag[3:0] == K_TACC);
+      assign res_beam[lane] = tag[12];
+      assign res_conj[lane] = tag[11];
+      assign res_idx[6*lane+:6] = tag[9:4];
+      assign res_offset[6*lane+:6] = tag[9:4] - buf_piv;
+    end
+  endgenerate
+
+  // COLUMN VALUES
+  // Entry d of a holds row (pivot + d) mod 64 of its column, so every entry has
+  // one lane as writer, both for the load of column 0 and for the sweep results.
+  // Entry 0 is the pivot itself and is never read.
+  wire [64*N-1:0] a_cur_all;
+  wire [64*N-1:0] a_nxt_all;
+
+  assign a_cur_all[63:0] = 64'd0;
+  assign a_nxt_all[63:0] = 64'd0;
+
+  genvar range;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_a_lane
+      wire [63:0] res_word = res_conj[lane] ?
+          (res_data[64*lane+:64] ^ CONJ_MASK) : res_data[64*lane+:64];
+
+      for (range = 0; range < RANGES; range = range + 1) begin : g_a_range
+        // Distance 32 has no wrapped range.
+        if (lane != 0 || range != RANGES - 1) begin : g_entry
+          localparam integer DIST = (range / 2 == 0) ? lane + 1 :
+                                    (range / 2 == 1) ? 16 - lane :
+                                    (range / 2 == 2) ? 17 + lane : 32 - lane;
+          localparam integer OFFSET = (range % 2 == 0) ? DIST : N - DIST;
+          localparam [5:0] OFFSET_6 = OFFSET[5:0];
+
+          reg  [63:0] a_cur;
+          reg  [63:0] a_nxt;
+          wire        res_hit = res_column[lane] & (res_offset[6*lane+:6] == OFFSET_6);
+          wire        load_hit = load_a_we[lane] & (load_a_idx[6*lane+:6] == OFFSET_6);
+
+          always @(posedge clk) begin
+            if (buf_advance) begin
+              a_cur <= a_nxt;
+            end
+            if (res_hit) begin
+              a_nxt <= res_word;
+            end else if (load_hit) begin
+              a_nxt <= load_a_data[64*lane+:64];
+            end
+          end
+
+          assign a_cur_all[64*OFFSET+:64] = a_cur;
+          assign a_nxt_all[64*OFFSET+:64] = a_nxt;
+        end
+      end
+    end
+  endgenerate
+
+  // OWN ROWS
+  // Row p = 8 r + l of n, D and the Gram entries e = 8 r + l belong to lane l.
+  wire [64*N-1:0] n_cur_all;
+  wire [32*N-1:0] diag_all;
+  wire [ 64*GRAM_E-1:0] gram_all;
+
+  genvar row;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_own_lane
+      for (row = 0; row < N / LANES; row = row + 1) begin : g_own_row
+        localparam integer P = LANES * row + lane;
+        localparam [5:0] P_6 = P[5:0];
+        localparam [2:0] ROW_3 = row[2:0];
+
+        reg  [63:0] n_cur;
+        reg  [63:0] n_nxt;
+        reg  [31:0] diag;
+        wire        scaled_hit = res_scaled[lane] & (res_idx[6*lane+3+:3] == ROW_3);
+        wire        diag_hit = res_diag[lane] & (res_idx[6*lane+3+:3] == ROW_3);
+
+        always @(posedge clk) begin
+          if (buf_advance) begin
+            n_cur <= n_nxt;
+          end
+          if (scaled_hit) begin
+            n_nxt <= res_data[64*lane+:64];
+          end
+        end
+
+        // The reciprocal pivot replaces D of its row after the pivot step.
+        always @(posedge clk) begin
+          if (diag_hit) begin
+            diag <= res_data[64*lane+:32];
+          end else if (piv_q_we && piv_q_idx == P_6) begin
+            diag <= piv_q;
+          end else if (load_d_we && load_d_idx == P_6) begin
+            diag <= load_d_data;
+          end
+        end
+
+        assign n_cur_all[64*P+:64] = n_cur;
+        assign diag_all[32*P+:32] = diag;
+
+        if (P < GRAM_E) begin : g_gram
+          reg [63:0] gram;
+
+          always @(posedge clk) begin
+            if (res_gram[lane] && res_idx[6*lane+3+:2] == ROW_3[1:0]) begin
+              gram <= res_data[64*lane+:64];
+            end else if (buf_gram_clear) begin
+              gram <= 64'd0;
+            end
+          end
+
+          assign gram_all[64*P+:64] = gram;
+        end
+      end
+    end
+  endgenerate
+
+  // CONSTRAINT ROWS
+  // Row j of Z is written by whichever lane owns pivot j, so it arrives on one
+  // shared pivot-row path. The scaled copy zq[c] comes from lane c.
+  reg     [63:0] pivot_row_word;
+  reg     [ 2:0] pivot_row_col;
+  integer        source;
 
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      sel = lane_sel[SEL_W*lane+:SEL_W];
+    pivot_row_word = 64'd0;
+    pivot_row_col  = 3'd0;
+    for (source = 0; source < LANES; source = source + 1) begin
+      pivot_row_word = pivot_row_word | ({64{res_pivot_row[source]}} & res_data[64*source+:64]);
+      pivot_row_col  = pivot_row_col | ({3{res_pivot_row[source]}} & res_idx[6*source+:3]);
+    end
+  end
+
+  wire [64*LANES-1:0] z_cur_all;
+  wire [64*LANES-1:0] z_nxt_all;
+  wire [64*LANES-1:0] zq_cur_all;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_z
+      localparam [2:0] COL_3 = lane[2:0];
+
+      reg [63:0] z_cur;
+      reg [63:0] z_nxt;
+      reg [63:0] zq_cur;
+      reg [63:0] zq_nxt;
+
+      always @(posedge clk) begin
+        if (buf_advance) begin
+          z_cur  <= z_nxt;
+          zq_cur <= zq_nxt;
+        end
+        if (|res_pivot_row && pivot_row_col == COL_3) begin
+          z_nxt <= pivot_row_word;
+        end else if (load_z_we && load_z_idx == COL_3) begin
+          z_nxt <= load_z_data;
+        end
+        if (res_scaled_z[lane]) begin
+          zq_nxt <= res_data[64*lane+:64];
+        end
+      end
+
+      assign z_cur_all[64*lane+:64]  = z_cur;
+      assign z_nxt_all[64*lane+:64]  = z_nxt;
+      assign zq_cur_all[64*lane+:64] = zq_cur;
+    end
+  endgenerate
+
+  // T VECTORS
+  // The back substitution updates T[p] from the lane that keeps distance i - p,
+  // so every lane can write every row. All lanes work on the same beam in a
+  // cycle, and at most one writer reaches a row, so one word per row is muxed
+  // and then taken by the beam's vector.
+  wire [64*N-1:0] t0_all;
+  wire [64*N-1:0] t1_all;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_t
+      localparam [5:0] P_6 = entry[5:0];
+
+      reg     [63:0] t0;
+      reg     [63:0] t1;
+      reg     [63:0] t_word;
+      reg            t_we0;
+      reg            t_we1;
+      integer        writer;
+
+      always @(*) begin
+        t_word = {64{back_t_we && back_t_idx == P_6}} & back_t_data;
+        t_we0  = back_t_we && back_t_idx == P_6 && !back_t_beam;
+        t_we1  = back_t_we && back_t_idx == P_6 && back_t_beam;
+        for (writer = 0; writer < LANES; writer = writer + 1) begin
+          if (res_t[writer] && res_idx[6*writer+:6] == P_6) begin
+            t_word = t_word | res_data[64*writer+:64];
+            t_we0  = t_we0 | !res_beam[writer];
+            t_we1  = t_we1 | res_beam[writer];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (t_we0) begin
+          t0 <= t_word;
+        end
+        if (t_we1) begin
+          t1 <= t_word;
+        end
+      end
+
+      assign t0_all[64*entry+:64] = t0;
+      assign t1_all[64*entry+:64] = t1;
+    end
+  endgenerate
+
+  // OPERAND MUXES
+  // Every read is an AND-OR over one-hot selects. The T operand of all lanes
+  // shares one beam, as the lanes step through the beams together.
+  reg     [64*N-1:0] t_beam_all;
+  reg                acc_t_beam;
+  integer            index;
+
+  always @(*) begin
+    acc_t_beam = 1'b0;
+    for (index = 0; index < LANES; index = index + 1) begin
+      acc_t_beam = acc_t_beam |
+          ((lane_sel[SEL_W*index+26+:2] == ACC_T) & lane_sel[SEL_W*index+25]);
+    end
+    t_beam_all = acc_t_beam ? t1_all : t0_all;
+  end
+
+  // The beam bit of the T operand is read for all lanes together above.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [SEL_W-1:0] sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg     [      5:0] x_offset;
+  reg     [      5:0] y_offset;
+  reg     [     63:0] pick_n;
+  reg     [     63:0] pick_a_nxt;
+  reg     [     63:0] pick_a_cur;
+  reg     [     63:0] pick_t;
+  reg     [     63:0] pick_d;
+  reg     [     63:0] pick_g;
+  reg     [    511:0] pick_acc;
+  reg     [    511:0] pick_x;
+  reg     [    511:0] pick_y;
+  integer             reader;
+  integer             item;
+
+  always @(*) begin
+    pick_acc = 512'd0;
+    pick_x   = 512'd0;
+    pick_y   = 512'd0;
+    for (reader = 0; reader < LANES; reader = reader + 1) begin
+      sel = lane_sel[SEL_W*reader+:SEL_W];
+
+      // column values relative to their pivot, a_cur one column behind a_nxt
+      x_offset = sel[6:1] - buf_piv;
+      y_offset = sel[15:10] - buf_piv + 6'd1;
+
+      pick_n = 64'd0;
+      pick_a_nxt = 64'd0;
+      pick_a_cur = 64'd0;
+      pick_t = 64'd0;
+      for (item = 0; item < N; item = item + 1) begin
+        pick_n = pick_n | ({64{sel[6:1] == item[5:0]}} & n_cur_all[64*item+:64]);
+        pick_a_nxt = pick_a_nxt | ({64{x_offset == item[5:0]}} & a_nxt_all[64*item+:64]);
+        pick_a_cur = pick_a_cur | ({64{y_offset == item[5:0]}} & a_cur_all[64*item+:64]);
+        pick_t = pick_t | ({64{sel[24:19] == item[5:0]}} & t_beam_all[64*item+:64]);
+      end
+
+      // own diagonal and Gram entries
+      pick_d = 64'd0;
+      pick_g = 64'd0;
+      for (item = 0; item < N / LANES; item = item + 1) begin
+        pick_d[31:0] = pick_d[31:0] |
+            ({32{sel[24:22] == item[2:0]}} & diag_all[32*(LANES*item+reader)+:32]);
+        if (LANES * item + reader < GRAM_E) begin
+          pick_g = pick_g | ({64{sel[23:22] == item[1:0]}} & gram_all[64*(LANES*item+reader)+:64]);
+        end
+      end
 
       // x: {src, idx, beam} in sel[9:0]
-      case (sel[9:7])
-        X_N_CUR: pick_x[64*lane+:64] = buf_n_cur[sel[6:1]];
-        X_A_NXT: pick_x[64*lane+:64] = buf_a_nxt[sel[6:1]];
-        X_Z_NXT: pick_x[64*lane+:64] = buf_z_nxt[sel[3:1]];
-        X_ZQ_CUR: pick_x[64*lane+:64] = buf_zq_cur[sel[3:1]];
-        X_W: pick_x[64*lane+:64] = sel[0] ? back_w[127:64] : back_w[63:0];
-        default: pick_x[64*lane+:64] = 64'd0;
-      endcase
+      pick_x[64*reader+:64] =
+          ({64{sel[9:7] == X_N_CUR}} & pick_n) |
+          ({64{sel[9:7] == X_A_NXT}} & pick_a_nxt) |
+          ({64{sel[9:7] == X_Z_NXT}} & z_nxt_all[64*reader+:64]) |
+          ({64{sel[9:7] == X_ZQ_CUR}} & zq_cur_all[64*sel[3:1]+:64]) |
+          ({64{sel[9:7] == X_W}} & (sel[0] ? back_w[127:64] : back_w[63:0]));
 
       // y: {src, idx} in sel[18:10]
-      case (sel[18:16])
-        Y_A_CUR_NEG: pick_y[64*lane+:64] = buf_a_cur[sel[15:10]] ^ NEG_MASK;
-        Y_Z_CUR_NEG: pick_y[64*lane+:64] = buf_z_cur[sel[12:10]] ^ NEG_MASK;
-        Y_Z_CUR: pick_y[64*lane+:64] = buf_z_cur[sel[12:10]];
-        Y_QN: pick_y[64*lane+:64] = {32'd0, piv_q};
-        Y_G_NEG: pick_y[64*lane+:64] = gram_g[64*sel[12:10]+:64] ^ NEG_MASK;
-        default: pick_y[64*lane+:64] = 64'd0;
-      endcase
+      pick_y[64*reader+:64] =
+          ({64{sel[18:16] == Y_A_CUR_NEG}} & (pick_a_cur ^ NEG_MASK)) |
+          ({64{sel[18:16] == Y_Z_CUR_NEG}} & (z_cur_all[64*sel[12:10]+:64] ^ NEG_MASK)) |
+          ({64{sel[18:16] == Y_Z_CUR}} & z_cur_all[64*sel[12:10]+:64]) |
+          ({64{sel[18:16] == Y_QN}} & {32'd0, piv_q}) |
+          ({64{sel[18:16] == Y_G_NEG}} & (gram_g[64*sel[12:10]+:64] ^ NEG_MASK));
 
       // acc: {src, beam, idx} in sel[27:19]
-      case (sel[27:26])
-        ACC_D:   pick_acc[64*lane+:64] = {32'd0, buf_diag[sel[24:19]]};
-        ACC_G:   pick_acc[64*lane+:64] = buf_gram[sel[23:19]];
-        ACC_T:   pick_acc[64*lane+:64] = sel[25] ? buf_vec1[sel[24:19]] : buf_vec0[sel[24:19]];
-        default: pick_acc[64*lane+:64] = 64'd0;
-      endcase
+      pick_acc[64*reader+:64] =
+          ({64{sel[27:26] == ACC_D}} & pick_d) |
+          ({64{sel[27:26] == ACC_G}} & pick_g) |
+          ({64{sel[27:26] == ACC_T}} & pick_t);
     end
   end
 
@@ -145,95 +423,16 @@ module ayb_solver_colbuf (
     lane_y   <= pick_y;
   end
 
-  // RESULT WRITES
-  // Every index has one writer per cycle by construction of the schedule.
-  integer k;
-  integer port;
-
-  always @(posedge clk) begin
-    if (buf_advance) begin
-      for (k = 0; k < N; k = k + 1) begin
-        buf_a_cur[k] <= buf_a_nxt[k];
-        buf_n_cur[k] <= buf_n_nxt[k];
-      end
-      for (k = 0; k < 8; k = k + 1) begin
-        buf_z_cur[k]  <= buf_z_nxt[k];
-        buf_zq_cur[k] <= buf_zq_nxt[k];
-      end
-    end
-
-    if (buf_gram_clear) begin
-      for (k = 0; k < 32; k = k + 1) begin
-        buf_gram[k] <= 64'd0;
-      end
-    end
-
-    for (port = 0; port < LANES; port = port + 1) begin
-      if (load_a_we[port]) begin
-        buf_a_nxt[load_a_idx[6*port+:6]] <= load_a_data[64*port+:64];
-      end
-    end
-    if (load_z_we) begin
-      buf_z_nxt[load_z_idx] <= load_z_data;
-    end
-    if (load_d_we) begin
-      buf_diag[load_d_idx] <= load_d_data;
-    end
-    if (piv_q_we) begin
-      buf_diag[piv_q_idx] <= piv_q;
-    end
-    if (back_t_we) begin
-      if (back_t_beam) begin
-        buf_vec1[back_t_idx] <= back_t_data;
-      end else begin
-        buf_vec0[back_t_idx] <= back_t_data;
-      end
-    end
-
-    for (port = 0; port < LANES; port = port + 1) begin
-      if (res_valid[port]) begin
-        case (res_tag[TAG_W*port+:4])
-          K_MAT: begin
-            if (res_tag[TAG_W*port+10]) begin
-              buf_a_nxt[res_tag[TAG_W*port+4+:6]] <= res_tag[TAG_W*port+11] ?
-                  (res_data[64*port+:64] ^ CONJ_MASK) : res_data[64*port+:64];
-            end
-          end
-          K_DIAG: buf_diag[res_tag[TAG_W*port+4+:6]] <= res_data[64*port+:32];
-          K_RHS: begin
-            if (res_tag[TAG_W*port+10]) begin
-              buf_z_nxt[res_tag[TAG_W*port+4+:3]] <= res_data[64*port+:64];
-            end
-          end
-          K_GRAM: buf_gram[res_tag[TAG_W*port+4+:5]] <= res_data[64*port+:64];
-          K_SCN:  buf_n_nxt[res_tag[TAG_W*port+4+:6]] <= res_data[64*port+:64];
-          K_SCZ:  buf_zq_nxt[res_tag[TAG_W*port+4+:3]] <= res_data[64*port+:64];
-          K_TACC: begin
-            if (res_tag[TAG_W*port+12]) begin
-              buf_vec1[res_tag[TAG_W*port+4+:6]] <= res_data[64*port+:64];
-            end else begin
-              buf_vec0[res_tag[TAG_W*port+4+:6]] <= res_data[64*port+:64];
-            end
-          end
-          default: begin
-          end
-        endcase
-      end
-    end
-  end
-
   // PIVOT HAND-OFF
   // The diagonal result of the next pivot index goes straight to the pivot unit.
   reg            pivot_hit;
   reg     [31:0] pivot_value;
 
-  integer        source;
-
   always @(*) begin
     pivot_hit   = 1'b0;
     pivot_value = 32'd0;
     for (source = 0; source < LANES; source = source + 1) begin
-      if (res_valid[source] && res_tag[TAG_W*source+:4] == K_DIAG && res_tag[TAG_W*source+10]) begin
+      if (res_diag[source] && res_tag[TAG_W*source+10]) begin
         pivot_hit   = 1'b1;
         pivot_value = res_data[64*source+:32];
       end
@@ -293,16 +492,9 @@ module ayb_solver_colbuf (
   end
 
   // READ PORTS
-  genvar entry;
-  generate
-    for (entry = 0; entry < N; entry = entry + 1) begin : g_read
-      assign buf_d[32*entry+:32]  = buf_diag[entry];
-      assign buf_t0[64*entry+:64] = buf_vec0[entry];
-      assign buf_t1[64*entry+:64] = buf_vec1[entry];
-    end
-    for (entry = 0; entry < GRAM_E; entry = entry + 1) begin : g_gram
-      assign buf_g[64*entry+:64] = buf_gram[entry];
-    end
-  endgenerate
+  assign buf_d  = diag_all;
+  assign buf_g  = gram_all;
+  assign buf_t0 = t0_all;
+  assign buf_t1 = t1_all;
 
 endmodule
