@@ -378,6 +378,51 @@ over one clock after its last write-back, so the slot parity at the window end
 does not reach the count. ``test-solver`` checks every solve, holds included,
 against these values, and ``test-top`` checks every SOLVE_CYCLES read.
 
+Column buffers
+~~~~~~~~~~~~~~
+
+The flops beside the lanes (``ayb_solver_colbuf``) are laid out so that almost
+every entry has one lane as its only result writer, and a lane writes its own
+eight entries with a 3-bit local index.
+
+* n, D and the Gram sums follow the row ownership above. Row p = 8 r + l of n and
+  D, and Gram entry e = 8 r + l, are written only by lane l, at local index r.
+* zq[c] is written by lane c.
+* The column values a are kept relative to their pivot. Entry d of a holds row
+  (j + d) mod 64 of column j, and entry 0 (the pivot row) is not stored. The pair
+  of row j + d with index j has distance d or 64 - d, so entry d is written only
+  by the lane that keeps that distance, in the sweeps and in the load of column
+  0 alike. A reader subtracts the column's pivot index from the row.
+
+Some writes reach entries that no lane owns, and each has its own path:
+
+* The row of Z at the pivot index comes from the lane that owns the pivot. Only
+  one lane writes it in a cycle, so the lanes' results are ORed into one
+  pivot-row word with its column index.
+* Q[j] from the pivot unit replaces D[j] through its own port, and the loader
+  writes D, Z and column 0 of a through ports of its own.
+* In the back substitution the update of T[p] at step i comes from the lane that
+  keeps distance i - p, so every lane can write every row of T. Each row takes
+  one word from a one-hot choice of the eight lanes and the port of the
+  back-substitution and write units, and the vector of the word's beam stores
+  it. This needs two properties of the schedule, which the bound checker
+  asserts: no row has two writers in one cycle, and all lanes read T of the same
+  beam in a cycle, because they step through the beams together.
+
+The read side keeps what the schedule needs. The lanes step through the pairs of
+their own distances each at its own pace, so the n and a operands of a matrix
+update can be any row, and each lane has a 64:1 choice for n, for the current a
+and, because the offset of an own row from the pivot can be any entry, for the
+next a. The T operand of the back substitution is at row i - d for any of the
+lane's distances, so it is a 64:1 choice as well, made from one copy of T that
+is switched to the beam in use. D and the Gram sums are read only by their own
+lane. These 64:1 choices, four in each of the eight lanes, hold most of the
+cells of the column buffers. The full-width D and T buses feed the back
+substitution, which reads row i of each step, the write unit, which reads T in
+order and stores the converted words back into it, and the loader, which reads
+D for the trace. They carry no logic in the buffers, and their muxes sit in
+those units.
+
 Verification
 ------------
 
@@ -412,5 +457,6 @@ fault at pivot 20), either beam manual, no adaptive beam, a shift out of range, 
 factorization and a reset in the back substitution, each followed by a clean
 solve, and random holds on beam 1. The bound checker asserts that no write reaches
 a held beam, that rows are read only while the window is ready, that a RAM bank
-has one writer per cycle and is never read at the word being written, and that an
-abort stops writes at once. The last run gave 193 checks passed and none failed.
+has one writer per cycle and is never read at the word being written, that an
+abort stops writes at once, and that every result reaches the column-buffer entry
+of the lane that produced it. The last run gave 193 checks passed and none failed.
