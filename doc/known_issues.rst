@@ -90,9 +90,9 @@ Weaknesses
 * The combiner alone is about 4.2 million cells before placement (3.9 million of
   them in its 256 tap products), so the block is laid out unit by unit, and most
   units only at a reduced size.
-* The solver's column buffers are one module of about 755,000 cells, whose muxes
-  took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
-  script.
+* The solver's column buffers are one module of 425,156 cells (``make synth
+  SYNTH_TOP=ayb_solver_colbuf``), most of them in the 64:1 operand muxes that
+  each of the eight lanes needs for its matrix updates and back substitution.
 * The register file gates its APB access with the synchronized reset, so the
   reset net is also a data input there. Paths from the reset synchronizer are not
   timed before placement. The register file's own layout times them from its

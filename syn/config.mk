@@ -61,11 +61,6 @@ ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_solver)
     export SYNTH_BLACKBOXES = ayb_solver_colbuf
   endif
-  # The area script's dch on the column buffers' muxes took ABC past 8 GB, so
-  # this one part is mapped by the speed script, whose GIA passes need less.
-  ifeq ($(SYNTH_TOP),ayb_solver_colbuf)
-    export ABC_AREA = 0
-  endif
   # A black box has no size to compare with the keep size, so a part that has
   # black boxes keeps every module.
   ifneq ($(SYNTH_BLACKBOXES),)

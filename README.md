@@ -217,8 +217,7 @@ parts, each in its own flow run with the parts below it as black boxes:
 - the combiner's tap product `ayb_cmb_prod`, mapped once for its 256 instances,
 - the combiner lane `ayb_cmb_lane` around its products, mapped once for its four
   instances,
-- the solver's column buffers `ayb_solver_colbuf`, mapped by the flow's speed
-  script because the area script took ABC past 8 GB on their muxes,
+- the solver's column buffers `ayb_solver_colbuf`,
 - the combiner, the solver and the top themselves, with their lanes, column
   buffers or units as black boxes.
 
@@ -235,6 +234,12 @@ register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
 Paths that start at the reset synchronizer are not timed before placement. Its
 output drives some 63,000 reset pins on one unbuffered net, and the register file
 also uses it as data, so those paths wait for the buffered reset tree of a layout.
+
+The column buffers are mostly the eight lanes' 64:1 operand muxes. `make synth
+SYNTH_TOP=ayb_solver_colbuf` maps them to 425,156 cells (31,396 flops,
+50,952 um2, +1,133 ps of setup slack), with ABC's area script at a peak of 4.4 GB.
+The table below predates that revision of the column buffers, which were then
+754,897 cells, so its solver and whole-block rows count the earlier design.
 
 Figures of the whole block from `make synth` (slow corner, 2,778 ps, before
 placement; slack of data pins):
