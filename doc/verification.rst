@@ -1125,6 +1125,13 @@ The matrices are built in three ways:
    * - reset 10,000 clocks after the hand-over, in the last sweeps, then K 2 and 3
      - configuration written again after the reset
      - solver idle after the reset, then a clean solve
+   * - growth block with beam 0 alone (K = 2 on rows 29 and 31), then beam 1
+       alone
+     - window covariance for the second
+     - cause 3 on beam 0, then a clean solve of beam 1
+   * - growth block with beam 1 alone (K = 1 on row 31), then beam 0 alone
+     - random holds on beam 1 in the first
+     - cause 3 on beam 1, then a clean solve of beam 0
 
 .. list-table::
    :header-rows: 1
@@ -1133,10 +1140,11 @@ The matrices are built in three ways:
    * - item
      - result (``make test-solver``)
    * - checks
-     - 193 and 242 pass in the two runs, none fail
+     - 193 and 280 pass in the two runs, none fail
    * - SOLVE_CYCLES in the corner run
-     - 13,153 with beam 0 alone, 13,155 with beam 1 alone, 13,219 with both
-       and 13,237 with both and 18 held cycles, each equal to its expected value
+     - 13,153 with beam 0 alone, 13,155 with beam 1 alone, 13,219 with both,
+       13,171 with beam 1 alone and 16 held cycles and 13,237 with both and 18
+       held cycles, each equal to its expected value
 
 At the top level, ``adapt_dead_first``, ``adapt_dead_last`` and
 ``adapt_beam1_fault`` (see *Adaptive tests*) take the same faults through the
@@ -1145,6 +1153,14 @@ jobs on seeds 1 and 2, and all 6 runs pass. The model and the design agree on a
 shared fault at pivot 0 with element 0 dead and at pivot 60 with element 15 dead,
 on cause 2 for beam 1 alone while beam 0 solves, and on SOLVE_CYCLES of 13,231
 with both beams and 13,167 with beam 1 alone.
+
+We ran ``make test-solver``, the new top-level tests and every other adaptive
+top-level test (each ``adapt_*`` test, ``int_engine`` and the three
+``reset_solve`` tests, 34 tests on seeds 1 and 2, 68 runs) on the RTL before and
+after the column buffers were rebuilt so that each entry is written by the lane
+that owns it. Both runs of ``make test-solver`` and all 68 top-level runs pass on
+both. Before the rebuild, the corner run was checked with its first 21 cases
+(242 checks), and the last four cases were added afterwards and pass on both.
 
 Gate-level tests
 ----------------

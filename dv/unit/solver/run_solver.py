@@ -390,6 +390,22 @@ def build_corner_cases(rng):
              covariance(*snapshots(rng, interferers, 1000.0)), 1 << 20, 3,
              reconfigure=[(0, Beam(rng, 2, 15, (0.3, 0.1))), (1, Beam(rng, 3, 15, (-0.4, 0.2)))],
              expect=good())
+
+    # one beam alone right after the other beam's substitution overflowed
+    plan.add("non-finite back substitution in beam 0, beam 0 alone",
+             growth_matrix(rng, interferers, 1000.0), 0, 1,
+             reconfigure=[(0, single_entries(Beam(rng, 2, 15, (0.3, 0.1)),
+                                             [(31, (16384, 0)), (29, (-9000, 9000))]))],
+             expect=dict(pivot=None, causes=(3, 0)))
+    plan.add("beam 1 alone after it", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 2,
+             reconfigure=[(1, Beam(rng, 4, 15, (-0.4, 0.2)))], expect=good())
+    plan.add("non-finite back substitution in beam 1, beam 1 alone",
+             growth_matrix(rng, interferers, 1000.0), 0, 2, hold=1,
+             reconfigure=[(1, single_entries(Beam(rng, 1, 15, (-0.4, 0.2)),
+                                             [(31, (0, 16384))]))],
+             expect=dict(pivot=None, causes=(0, 3)))
+    plan.add("beam 0 alone after it", covariance(*snapshots(rng, interferers, 1000.0)),
+             1 << 20, 1, reconfigure=[(0, Beam(rng, 3, 15, (0.3, 0.1)))], expect=good())
     return plan.cases, plan.script
 
 
