@@ -1036,8 +1036,9 @@ Solver unit test
 ``make test-solver`` builds ``ayb_solver`` with its testbench (``dv/unit/solver``)
 once and runs it twice. The first run holds the cases listed in *Weight solver*
 (section Verification). The second (``run_solver.py --set corner``) holds
-covariances and constraints that are built to fail, or nearly fail, at a chosen
-index or in one beam's own solve. It starts from random power-up state
+covariances and constraints that are built to fail at a chosen index or in one
+beam's own solve, each fault followed by clean solves with smaller K or with one
+beam alone. It starts from random power-up state
 (``+verilator+rand+reset+2`` with seed 3), and the cases run back to back, so
 every case also starts from the state that the case before it left.
 

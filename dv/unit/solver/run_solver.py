@@ -245,7 +245,7 @@ def build_cases(rng):
 
 
 # CORNER CASES
-# Each matrix is built to fail, or nearly fail, at a chosen index or in one beam.
+# Each fault case is built to fail at a chosen index or in one beam.
 # Rows 7, 15, ..., 63 (p mod 8 = 7) are the last of their group of eight, and
 # row 63 is the last sweep.
 
