@@ -1037,8 +1037,8 @@ Solver unit test
 once and runs it twice. The first run holds the cases listed in *Weight solver*
 (section Verification). The second (``run_solver.py --set corner``) holds
 covariances and constraints that are built to fail at a chosen index or in one
-beam's own solve, each fault followed by clean solves with smaller K or with one
-beam alone. It starts from random power-up state
+beam's own solve, with clean solves of smaller K or of one beam alone after
+several of them. It starts from random power-up state
 (``+verilator+rand+reset+2`` with seed 3), and the cases run back to back, so
 every case also starts from the state that the case before it left.
 
