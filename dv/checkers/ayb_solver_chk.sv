@@ -121,8 +121,8 @@ module ayb_solver_colbuf_chk (
   logic             t_two_beams;
 
   always_comb begin
-    logic [5:0] rows [LANES+1];
-    logic       live [LANES+1];
+    logic [5:0] rows       [LANES+1];
+    logic       live       [LANES+1];
     logic       read_beam0;
     logic       read_beam1;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -133,8 +133,8 @@ module ayb_solver_colbuf_chk (
       live[lane] = res_valid[lane] && res_tag[TAG_W*lane+:4] == K_TACC;
       rows[lane] = res_tag[TAG_W*lane+4+:6];
     end
-    live[LANES] = back_t_we;
-    rows[LANES] = back_t_idx;
+    live[LANES]   = back_t_we;
+    rows[LANES]   = back_t_idx;
     t_two_writers = 1'b0;
     for (int first = 0; first <= LANES; first++) begin
       for (int second = first + 1; second <= LANES; second++) begin
@@ -163,14 +163,20 @@ module ayb_solver_colbuf_chk (
     wire [5:0] index = res_tag[TAG_W*lane+4+:6];
     wire [5:0] offset = index - buf_piv;
     wire [SEL_W-1:0] sel = lane_sel[SEL_W*lane+:SEL_W];
+    int result_owner;
+    int load_owner;
+
+    always_comb begin
+      result_owner = owner(offset);
+      load_owner   = owner(load_a_idx[6*lane+:6]);
+    end
 
     a_column_result_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (res_valid[lane] && kind == K_MAT && res_tag[TAG_W*lane+10]) |-> owner(offset) == lane);
+        (res_valid[lane] && kind == K_MAT && res_tag[TAG_W*lane+10]) |-> result_owner == lane);
 
     a_column_load_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        load_a_we[lane] |-> owner(load_a_idx[6*lane+:6]) == lane);
+    assert property (@(posedge clk) disable iff (!rst_n) load_a_we[lane] |-> load_owner == lane);
 
     a_row_result_owned :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,8 +200,7 @@ module ayb_solver_colbuf_chk (
         sel[27:26] == ACC_G |-> (sel[21:19] == lane && sel[24:19] < 20));
 
     a_z_read_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sel[9:7] == X_Z_NXT |-> sel[3:1] == lane);
+    assert property (@(posedge clk) disable iff (!rst_n) sel[9:7] == X_Z_NXT |-> sel[3:1] == lane);
   end
 
   // SHARED PATHS

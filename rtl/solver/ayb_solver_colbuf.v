@@ -173,7 +173,7 @@ module ayb_solver_colbuf (
   // Row p = 8 r + l of n, D and the Gram entries e = 8 r + l belong to lane l.
   wire [64*N-1:0] n_cur_all;
   wire [32*N-1:0] diag_all;
-  wire [ 64*GRAM_E-1:0] gram_all;
+  wire [64*GRAM_E-1:0] gram_all;
 
   genvar row;
   generate
@@ -210,7 +210,7 @@ module ayb_solver_colbuf (
         end
 
         assign n_cur_all[64*P+:64] = n_cur;
-        assign diag_all[32*P+:32] = diag;
+        assign diag_all[32*P+:32]  = diag;
 
         if (P < GRAM_E) begin : g_gram
           reg [63:0] gram;
@@ -336,8 +336,7 @@ module ayb_solver_colbuf (
   always @(*) begin
     acc_t_beam = 1'b0;
     for (index = 0; index < LANES; index = index + 1) begin
-      acc_t_beam = acc_t_beam |
-          ((lane_sel[SEL_W*index+26+:2] == ACC_T) & lane_sel[SEL_W*index+25]);
+      acc_t_beam = acc_t_beam | ((lane_sel[SEL_W*index+26+:2] == ACC_T) & lane_sel[SEL_W*index+25]);
     end
     t_beam_all = acc_t_beam ? t1_all : t0_all;
   end
@@ -425,8 +424,8 @@ module ayb_solver_colbuf (
 
   // PIVOT HAND-OFF
   // The diagonal result of the next pivot index goes straight to the pivot unit.
-  reg            pivot_hit;
-  reg     [31:0] pivot_value;
+  reg        pivot_hit;
+  reg [31:0] pivot_value;
 
   always @(*) begin
     pivot_hit   = 1'b0;
