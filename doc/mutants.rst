@@ -124,7 +124,7 @@ with a note that starts with ``waived:``. At most two rows may be waived.
 Equivalent rows
 ---------------
 
-Three rows survive because the float format reads every word with a zero exponent
+Two rows survive because the float format reads every word with a zero exponent
 as a signed zero. Each of them leaves ``32'd1`` in place of ``32'd0`` in the
 imaginary half of a word whose real half is the only live part. That half only
 reaches operands of the float adder and multiplier. The proof
@@ -177,6 +177,16 @@ own tests in a run of ``python3 scripts/mutants.py run M31 M32`` (below). The ta
 31 rows. The last ``make mutants-ci``, run by ``.ci/run`` in a clean clone, killed
 28 of the 31 rows and proved the same 3 equivalent, with no row left unexplained.
 
+The solver's column buffers have since been rebuilt so that every entry has one
+lane as writer. The line of M01 (the diagonal operand with its zero imaginary
+half) is gone with them, so M01 has left the table, which now holds 30 rows, 15
+of each class. The 16 solver rows were run again on that revision with
+``python3 scripts/mutants.py run`` in three parts side by side, one row at a time
+and one compile job each. The baselines passed, 14 rows were killed, and M21 and
+M24 were proved equivalent again by ``zero_operand.eqy``. M20, which moves the
+Gram entries of a lane, is now stopped by the column buffers' bound checker,
+because a lane may read only its own Gram entries.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 9 10 18 28 28
@@ -187,12 +197,6 @@ own tests in a run of ``python3 scripts/mutants.py run M31 M32`` (below). The ta
      - operator
      - test
      - result
-   * - M01
-     - solver
-     - control
-     - off by one
-     - ``make test-solver``
-     - equivalent: test passed, zero_operand.eqy proved
    * - M02
      - solver
      - control
