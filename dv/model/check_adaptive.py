@@ -220,7 +220,6 @@ class Solve:
         self.swap_offset = 0
         self.aborted = False
         self.leave_cycle = None  # last clear of ADAPTIVE of a taking-part beam
-        self.left = []  # beams whose ADAPTIVE was cleared before the solve ended
         self.before = {}  # shadow of each beam before the result was written
         self.done_cycle = None
         self.result = None
@@ -465,10 +464,9 @@ class Checker:
                 continue
             if solve.done_cycle is not None and cycle > solve.done_cycle:
                 continue
-            solve.left.append(b)
-            solve.leave_cycle = cycle
             last = self.last_write(solve, b)
             if last is None or cycle <= last:
+                solve.leave_cycle = cycle
                 solve.participants = [p for p in solve.participants if p != b]
                 discard = True
                 self.leave_shadow(b, solve, cycle, last)
@@ -1143,10 +1141,10 @@ class Checker:
             return
         if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
             return
-        shadow_scale = REG["AYB_BEAM_SHADOW_SCALE"]
-        shadow_ttd = (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"])
+        scale_offset = REG["AYB_BEAM_SHADOW_SCALE"]
+        ttd_offsets = (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"])
         shadow_w = REG["AYB_BEAM_SHADOW_W"] <= offset < REG["AYB_BEAM_LIVE_W"]
-        if offset == shadow_scale or offset in shadow_ttd or shadow_w:
+        if offset == scale_offset or offset in ttd_offsets or shadow_w:
             marks = [m for m in beam.marks if m[0] is None or m[0] < cycle]
             content = marks[-1][1]
             if content is None:
@@ -1157,16 +1155,16 @@ class Checker:
             flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
             content = flips[-1]["content"] if flips else Bank()
             base = REG["AYB_BEAM_LIVE_W"]
-            shadow_scale = REG["AYB_BEAM_LIVE_SCALE"]
-            shadow_ttd = (REG["AYB_BEAM_LIVE_TTD_LO"], REG["AYB_BEAM_LIVE_TTD_HI"])
+            scale_offset = REG["AYB_BEAM_LIVE_SCALE"]
+            ttd_offsets = (REG["AYB_BEAM_LIVE_TTD_LO"], REG["AYB_BEAM_LIVE_TTD_HI"])
             where = "live"
         expected = None
         if base <= offset < base + 0x100:
             expected = content.weights[(offset - base) // 4]
-        elif offset == shadow_scale:
+        elif offset == scale_offset:
             expected = content.scale_word()
-        elif offset in shadow_ttd:
-            expected = content.ttd_word(offset == shadow_ttd[1])
+        elif offset in ttd_offsets:
+            expected = content.ttd_word(offset == ttd_offsets[1])
         if expected is None:
             return
         allowed = expected if isinstance(expected, tuple) else (expected,)

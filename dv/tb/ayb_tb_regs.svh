@@ -1073,11 +1073,10 @@ task automatic reg_release_and_access(int low_cycles, bit traffic_after, int del
              first + delay + expected_waits
              ));
   measure($sformatf(
-          "%s starting in cycle %0d out of reset completes in cycle %0d (%0d wait states), lanes valid %04h",
+          "%s starting in cycle %0d out of reset completes in cycle %0d, lanes valid %04h",
           what,
           delay + 1,
           apb_done_cycle - first + 1,
-          waits,
           elem_valid
           ));
 endtask
