@@ -1028,9 +1028,9 @@ APB port opens one cycle after the block leaves reset, while lane beats are
 still taken from the first cycle. The models and the checkers follow both (see
 *APB timing*, the checker table and the model additions of *Requests that
 meet*). The register checkers bound to ``ayb_regs`` and their formal mirrors
-expect no host port selected and no PREADY before the second and third cycle
-out of reset, and a local access that starts in the first cycle to complete in
-the third. ``adapt_meet_last`` now also reads the shadow back, and
+expect no host port selected in the first cycle out of reset, no PREADY and no
+new setting in the first two, and a local access that starts in the first
+cycle to complete in the third. ``adapt_meet_last`` now also reads the shadow back, and
 ``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were added.
 
 On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
@@ -1085,6 +1085,8 @@ minutes on the shared machine.
        the constraint RAMs (``meet_reset_hold``)
 
 The clear tests run on seed 1 only, like the other tests of meeting points.
+After a later clean-up of the adaptive checker that changed none of its rules,
+the 47 adaptive logs of that run were checked again and all pass.
 
 Covariance estimator unit test
 ------------------------------

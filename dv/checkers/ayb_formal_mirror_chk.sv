@@ -535,6 +535,10 @@ module ayb_regs_mirror_chk (
   a_closed_after_release :
   assert property (@(posedge clk) rst_n && !mir_settled_q |-> !reg_wb_sel && !reg_sol_sel);
 
+  a_nothing_taken_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mir_settled_q && !mir_answered_q |-> !pready && settings == mir_settings_q);
+
   // RESPONSE FROM FLOPS
   a_err_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !pslverr || pready);
