@@ -1086,7 +1086,13 @@ minutes on the shared machine.
 
 The clear tests run on seed 1 only, like the other tests of meeting points.
 After a later clean-up of the adaptive checker that changed none of its rules,
-the 47 adaptive logs of that run were checked again and all pass.
+the 47 adaptive logs of that run were checked again and all pass. After the
+register mirror gained its check of the second cycle out of reset, 16 runs were
+repeated with ``dv/tb/run_tests.py`` (``reset_first`` and ``reset_alone`` and
+``reset_traffic`` on both seeds, ``reset_solve``, ``reset_solve_both``,
+``reset_solve_beam1``, ``meet_reset_hold``, ``regs_basic``, ``regs_strobe``,
+``adapt_reset``, ``adapt_clear_alone``, ``adapt_clear_both`` and
+``adapt_meet_last`` on seed 1), and all pass.
 
 Covariance estimator unit test
 ------------------------------
