@@ -1063,15 +1063,17 @@ task automatic reg_release_and_access(int low_cycles, bit traffic_after, int del
     #(DRIVE_DELAY / 2);
   end
   reg_xfer(write, addr, 32'h1, write ? 4'hF : 4'h0, 3'b001, data, err, waits);
-  reg_expect(err == refused && setup_cycle + 1 == first + delay &&
-             apb_done_cycle == first + delay + expected_waits, $sformatf(
-             "%s starting in cycle %0d out of reset: pslverr %0d, completed in cycle %0d, not %0d",
-             what,
-             delay + 1,
-             err,
-             apb_done_cycle,
-             first + delay + expected_waits
-             ));
+  reg_expect(
+      err == refused && setup_cycle + 1 == first + delay &&
+             apb_done_cycle == first + delay + expected_waits,
+      $sformatf(
+      "%s starting in cycle %0d out of reset: pslverr %0d, completed in cycle %0d, not %0d",
+      what,
+      delay + 1,
+      err,
+      apb_done_cycle,
+      first + delay + expected_waits
+      ));
   measure($sformatf(
           "%s starting in cycle %0d out of reset completes in cycle %0d, lanes valid %04h",
           what,
