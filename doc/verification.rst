@@ -1030,8 +1030,9 @@ still taken from the first cycle. The models and the checkers follow both (see
 meet*). The register checkers bound to ``ayb_regs`` and their formal mirrors
 expect no host port selected in the first cycle out of reset, no PREADY and no
 new setting in the first two, and a local access that starts in the first
-cycle to complete in the third. ``adapt_meet_last`` now also reads the shadow back, and
-``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were added.
+cycle to complete in the third. ``adapt_meet_last`` now also reads the shadow
+back, and ``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were
+added.
 
 On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
 misses: after a clear one cycle before the last write, weight 63 of the shadow
