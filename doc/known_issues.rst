@@ -118,8 +118,7 @@ Weaknesses
   file and its branch is excluded from coverage with this reason.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
   ``round_floor``, whose patterns are fixed, and the tests of meeting points
-  (``meet_reset_hold``, the ``adapt_meet_*`` and the ``adapt_clear_*`` tests)
-  on one. Wider seed
+  (``meet_reset_hold`` and the ``adapt_meet_*`` tests) on one. Wider seed
   coverage comes only from ``make test-soak``, which is run by hand outside CI.
 * For a clear of ADAPTIVE before a beam's last shadow write, the adaptive
   checker takes the order of the bank writes (the 64 weights, then the scale

@@ -824,7 +824,7 @@ stimulus only. The streaming tests are checked by the streaming model and the
        after it and nine cycles before it, one SINGLE window each. The shadow is
        read back after each clear
    * - ``adapt_clear_alone``
-     - 1
+     - 1, 2
      - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
        the beam's own last shadow write, one SINGLE window each. Beam 0 solving
        alone with a swap offset of 0, so its late swap is due on the beat of that
@@ -832,7 +832,7 @@ stimulus only. The streaming tests are checked by the streaming model and the
        after its last write. After each solve the shadow, the live bank,
        BEAM_STATUS and INT_STATUS are read back
    * - ``adapt_clear_both``
-     - 1
+     - 1, 2
      - the same with both beams taking part. Beam 0 is cleared around its own
        last write (13,165 clocks) with a swap offset of 0, and beam 1 around the
        last write of the solve (13,231 clocks) with both swap samples' beats
@@ -1085,7 +1085,8 @@ minutes on the shared machine.
        COUNTER_LO read three and a CFG_C read 258, still bounded by the clear of
        the constraint RAMs (``meet_reset_hold``)
 
-The clear tests run on seed 1 only, like the other tests of meeting points.
+The clear tests were added on seed 2 as well after that run, because a seed
+changes their scenario data, and both seed 2 runs pass.
 After a later clean-up of the adaptive checker that changed none of its rules,
 the 47 adaptive logs of that run were checked again and all pass. After the
 register mirror gained its check of the second cycle out of reset, 16 runs were

@@ -94,7 +94,8 @@ TB_TESTS += adapt_meet_end:1 adapt_meet_last:1 adapt_meet_write:1 adapt_meet_com
 	adapt_meet_engine:1
 TB_TESTS += adapt_meet_take:1 adapt_meet_done:1 adapt_meet_point:1 \
 	adapt_meet_solve_end:1
-TB_TESTS += reset_first:1 reset_first:2 adapt_clear_alone:1 adapt_clear_both:1
+TB_TESTS += reset_first:1 reset_first:2 adapt_clear_alone:1 adapt_clear_both:1 \
+	adapt_clear_alone:2 adapt_clear_both:2
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
