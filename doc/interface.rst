@@ -274,7 +274,10 @@ Ownership of the shadow
   (BEAMb_DISCARD). Engine writes to that beam stop after the cycle of the clear.
   An engine write in the cycle of the clear is made and stays in the shadow, which
   may therefore be partly written. No automatic swap of that beam follows, even
-  when the clear comes in the cycle of the beam's last shadow write.
+  when the clear comes in the cycle of the beam's last shadow write. An automatic
+  swap whose swap sample's beat is on the lane ports in the cycle of the clear or
+  later is discarded, and one whose beat was on the ports in an earlier cycle has
+  already been made.
 * A bank stays referenced until the last sample tagged with it has passed stage 8
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
@@ -572,8 +575,11 @@ write or of a request means its cycle t.
   access whose first access cycle is the first cycle out of reset completes
   with one wait state more than the table above gives, because the port opens
   one cycle after the block leaves reset and the access is taken in the second
-  cycle out of reset. If the host keeps PSEL and PENABLE high through the reset,
-  the first cycle out of reset counts as the first access cycle.
+  cycle out of reset. An access to CFG_C or CFG_QW is the exception, because it
+  waits for the clear after reset and completes when the clear allows, as
+  below, with no further wait state. If the host keeps PSEL and PENABLE high
+  through the reset, the first cycle out of reset counts as the first access
+  cycle.
 * Writes need PPROT[0] high (privileged). An unprivileged write is refused with
   PSLVERR on every address, including CFG_C and CFG_QW, with one wait state. Reads are allowed for every PPROT. PPROT[2:1] are ignored.
 * PSTRB: registers and flop-backed windows update only the bytes whose strobe is
