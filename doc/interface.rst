@@ -959,6 +959,9 @@ Requests that meet
        at the next configuration point or when the engine is idle after the solve
    * - setting ADAPTIVE in the cycle of an armed swap beat
      - the arm is cancelled, BEAMb_ARM_CANCEL, no swap
+   * - clearing ADAPTIVE in the cycle of an automatic swap beat of that beam
+     - the swap is discarded, BEAMb_DISCARD, and the live bank stays; a swap whose
+       beat was on the ports one cycle earlier has been made
    * - clearing ADAPTIVE in the cycle of an engine write to that beam
      - the write is made and is the beam's last; if it was the beam's last shadow
        write of the solve, the result stays in the shadow, no automatic swap
