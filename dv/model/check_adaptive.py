@@ -82,6 +82,7 @@ TEST_CASES = {
     "adapt_meet_solve_end": "adapt_i3",
     "adapt_clear_alone": "adapt_i1",
     "adapt_clear_both": "adapt_i1",
+    "adapt_clear_swap": "adapt_i1",
 }
 
 REG = scenario.regmap()

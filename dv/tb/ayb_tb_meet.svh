@@ -413,6 +413,55 @@ task automatic test_adapt_clear_both();
   tick(100);
 endtask
 
+// CLEARING ADAPTIVE AT THE BEAT OF AN AUTOMATIC SWAP
+// The swap sample's beat comes six cycles after the last shadow write of the
+// solve, so the solve has ended and only the swap is pending. The clear is
+// taken one cycle before, in or one cycle after the cycle of that beat, and an
+// odd offset puts the swap on lane 1 alone.
+localparam int MEET_SWAP_AFTER = 6;  // swap sample's beat after the last write
+
+task automatic meet_swap_clear_round(logic [1:0] adaptive, int beam, int last_write, bit odd,
+                                     int offset);
+  logic [1:0] stay = adaptive & ~(2'b01 << beam);
+  int swap_delay = last_write + MEET_SWAP_AFTER;
+  longint swap_beat;
+  for (int b = 0; b < AYB_NUM_BEAM; b++) adapt_mode(b, adaptive[b]);
+  wr(AYB_REG_SWAP_OFFSET, 32'(2 * swap_delay) | 32'(odd));
+  wr(AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
+  meet_engine_start(1'b0);
+  swap_beat = meet_end_cycle(0, 0) + longint'(swap_delay);
+  meet_write(swap_beat + longint'(offset), beam_addr(beam, AYB_BEAM_CTRL), 32'h1);
+  measure($sformatf(
+          "beams %b adaptive, swap offset %0d: beam %0d made manual %0d cycles after its swap beat",
+          adaptive,
+          2 * swap_delay + int'(odd),
+          beam,
+          offset
+          ));
+  tick(40);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(beam_addr(beam, AYB_BEAM_STATUS));
+  adapt_wait_solve();
+  tick(64);
+  adapt_read_bank(beam, 1'b1);
+  adapt_read_bank(beam, 1'b0);
+  if (stay != 2'b00) adapt_collect(stay);
+  rd_only(AYB_REG_INT_STATUS);
+endtask
+
+// Each beam alone, then both with the two swaps on one beat and either beam
+// cleared. Every beam meets the clear with an even and an odd swap sample.
+task automatic test_adapt_clear_swap();
+  int offsets[3] = '{-1, 0, 1};
+  max_cycles = 440000;
+  adapt_setup("adapt_i1", "main", 2'b00, 0);
+  for (int n = 0; n < 3; n++) meet_swap_clear_round(2'b01, 0, MEET_SOLVE_BEAM0, 1'b0, offsets[n]);
+  for (int n = 0; n < 3; n++) meet_swap_clear_round(2'b10, 1, MEET_SOLVE_BEAM1, 1'b1, offsets[n]);
+  for (int n = 0; n < 3; n++) meet_swap_clear_round(2'b11, 0, MEET_SOLVE_BOTH, 1'b1, offsets[n]);
+  for (int n = 0; n < 3; n++) meet_swap_clear_round(2'b11, 1, MEET_SOLVE_BOTH, 1'b0, offsets[n]);
+  tick(100);
+endtask
+
 // HOST WRITES TO A SHADOW THAT THE ENGINE WAS STILL WRITING
 // Beam 1 leaves 16 cycles before the last write of a solve of both beams. The
 // host rewrites its shadow at once, last words first, and swaps it by hand.

@@ -611,6 +611,7 @@ task automatic run_test(string name);
     "adapt_meet_solve_end": test_adapt_meet_solve_end();
     "adapt_clear_alone": test_adapt_clear_alone();
     "adapt_clear_both": test_adapt_clear_both();
+    "adapt_clear_swap": test_adapt_clear_swap();
     default: begin
       bit known;
       run_adaptive_test(name, known);

@@ -96,6 +96,7 @@ TB_TESTS += adapt_meet_take:1 adapt_meet_done:1 adapt_meet_point:1 \
 	adapt_meet_solve_end:1
 TB_TESTS += reset_first:1 reset_first:2 adapt_clear_alone:1 adapt_clear_both:1 \
 	adapt_clear_alone:2 adapt_clear_both:2
+TB_TESTS += adapt_clear_swap:1 adapt_clear_swap:2
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
