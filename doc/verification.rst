@@ -837,6 +837,17 @@ stimulus only. The streaming tests are checked by the streaming model and the
        last write (13,165 clocks) with a swap offset of 0, and beam 1 around the
        last write of the solve (13,231 clocks) with both swap samples' beats
        four cycles after it. The other beam's swap is collected each time
+   * - ``adapt_clear_swap``
+     - 1, 2
+     - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
+       the beat that carries the beam's automatic swap sample, one SINGLE
+       window each. The swap sample's beat comes six cycles after the last
+       shadow write, so only the swap is pending. Beam 0 solving alone with an
+       even swap sample and beam 1 alone with an odd one, then both beams with
+       both swaps due on one beat, beam 0 cleared with an odd sample and beam 1
+       with an even one. After each clear INT_STATUS, BEAM_STATUS, the live
+       bank and the shadow are read back, and the other beam's swap is
+       collected
    * - ``adapt_meet_write``
      - 1
      - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
@@ -1095,6 +1106,67 @@ repeated with ``dv/tb/run_tests.py`` (``reset_first`` and ``reset_alone`` and
 ``reset_solve_beam1``, ``meet_reset_hold``, ``regs_basic``, ``regs_strobe``,
 ``adapt_reset``, ``adapt_clear_alone``, ``adapt_clear_both`` and
 ``adapt_meet_last`` on seed 1), and all pass.
+
+Clear of ADAPTIVE at an automatic swap beat
+-------------------------------------------
+
+A clear of ADAPTIVE now discards an automatic swap whose swap sample's beat is
+on the lane ports in the cycle of the clear or later, and a swap whose beat came
+earlier has been made. ``adapt_clear_swap`` drives that meeting (see the test
+table of *Requests that meet*). The testbench places the clear from the
+window-end beat, the swap offset and the rule of *Automatic swaps*, because its
+streams have no gaps. The adaptive checker needed no new rule. It applies the
+access of a cycle before the beat of that cycle, so a clear in the cycle of the
+swap beat drops the pending swap, and it expects BEAMb_DISCARD only when a swap
+or a result was dropped.
+
+To see that the run tells the outcomes apart, we checked the seed 1 log again
+with two altered copies of the checker, kept outside the repository. A copy
+that lets a clear leave the pending swap in place reported 1,412 misses, and
+one that lets the swap beat win over a clear in its own cycle reported 1,204.
+The first of these is at the clear in the cycle of the beat, where that copy
+expects a swap that the design does not make, and most of the rest follow from
+the live bank that it then gets wrong.
+
+We ran ``make test-top TB_JOBS=2 TB_PAR=2`` with ``adapt_clear_swap`` on seeds
+1 and 2, and then with ``adapt_clear_alone``, ``adapt_clear_both`` and
+``adapt_meet_last`` on seed 1, on the RTL of this branch. The other entries
+were not rerun, because only the test list, the new test and the checker's
+list of scenarios changed.
+
+No test drives a clear in a cycle without a beat, with the swap sample's beat
+after the gap, or a clear meeting a late automatic swap other than at the last
+shadow write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - ``adapt_clear_swap`` passes on both seeds with 5,390 checks each and
+       no KNOWN check. Each run is 366,611 cycles and took about a minute of
+       simulation on the shared machine. ``adapt_clear_alone``,
+       ``adapt_clear_both`` and ``adapt_meet_last`` pass with 2,399, 3,399 and
+       1,460 checks
+   * - clear one cycle before or in the swap beat
+     - BEAMb_DISCARD set, no BEAMb_SWAP of that beam, LIVE unchanged in
+       BEAM_STATUS, the old live bank in LIVE_W, LIVE_SCALE and LIVE_TTD, the
+       whole result in the shadow, and every ``tuser`` bank bit of the beam
+       unchanged past the swap sample. Beam 0 and beam 1, alone and with both
+       beams taking part, even and odd swap samples
+   * - clear one cycle after the swap beat
+     - the swap made on its sample (lane 1 for an odd one), BEAMb_SWAP set with
+       LATE and DISCARD clear, LIVE flipped and the old live set in the shadow
+   * - the other beam
+     - with both beams taking part, the beam that stays swaps on the same beat
+       in all six rounds, at 13,237 clocks after the window end
+   * - solve
+     - SOLVE_CYCLES reads 13,165, 13,167 and 13,231 in every round, so a
+       clear after the last shadow write does not change it. Every output
+       sample of both beams matches the model (549,706 of beam 0 and 368,619
+       of beam 1 on seed 1)
 
 Covariance estimator unit test
 ------------------------------
