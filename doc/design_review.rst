@@ -190,3 +190,18 @@ Corrections after the first design
        takes one more wait state, as the specification now gives.
      - ``reset_first``, ``reset_alone``, ``reset_traffic``, ``reset_solve``,
        the register file proofs in ``make formal``
+   * - D4
+     - Each lane's result port could write any of the 64 entries of the pivot
+       column, the scaled column, the diagonal and both T vectors through a
+       dynamic index, so synthesis put a nine-way decode and mux in front of
+       every entry. The column buffers came to 754,897 cells, half of the solver,
+       for about 28,000 bits, and ABC's area script needed over 8 GB for them.
+     - low
+     - The pivot column is stored by offset from the pivot, so each entry has one
+       writing lane. The scaled column, the diagonal, the Gram sums and the scaled
+       constraint rows sit in the owning lane's bank of eight. The pivot row of Z
+       and the T rows of back substitution, which any lane can write, each have
+       one named shared path. The part is 425,156 cells, short of the aim of a
+       third because the schedule needs four 64:1 operand choices per lane.
+     - ``test-solver`` with the column buffer checker, every adaptive test in
+       ``test-top``, ``make synth SYNTH_TOP=ayb_solver_colbuf``
