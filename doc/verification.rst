@@ -1359,6 +1359,11 @@ after the column buffers were rebuilt so that each entry is written by the lane
 that owns it. Both runs of ``make test-solver`` and all 68 top-level runs pass on
 both. Before the rebuild, the corner run was checked with its first 21 cases
 (242 checks), and the last four cases were added afterwards and pass on both.
+After the rebuilt column buffers and the registered ADAPTIVE clear had both
+reached the main line, ``make test-solver`` (193 and 280 checks) and 14 runs of
+the top level (the three new tests, ``adapt_kseq``, ``adapt_dead``, ``int_engine``
+and ``reset_solve`` on seeds 1 and 2) were run again, and all pass. The other
+adaptive tests were not run again on that revision.
 
 Gate-level tests
 ----------------
