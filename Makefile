@@ -64,22 +64,22 @@ SYN_FLOW := $(MAKE) --no-print-directory -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile
   FLOW_VARIANT=part
 
 # PARTS
-# The combiner is about a third of the block and repeats one tap product 256
-# times, so the product and the lane around it are each mapped once and
-# instantiated 256 and 4 times. The solver's column buffers are one large mux
-# that ABC maps in its own run. The other units are mapped whole.
+# A module used many times is mapped once in its own run and instantiated by
+# its parent: the combiner's tap product (256) and lane (4), the ingest
+# calibration (32) and alignment line (16), the covariance MAC (33) and the
+# solver lane (8). The solver's column buffers are one large mux that ABC maps in
+# its own run. The rest of each unit is mapped around them.
 SYNTH_UNITS := ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov ayb_solver \
   ayb_regs
+SYNTH_SUBPARTS.ayb_combiner := ayb_cmb_prod ayb_cmb_lane
+SYNTH_SUBPARTS.ayb_cmb_lane := ayb_cmb_prod
+SYNTH_SUBPARTS.ayb_ingest := ayb_ingest_cal ayb_ingest_align
+SYNTH_SUBPARTS.ayb_cov := ayb_cov_mac
+SYNTH_SUBPARTS.ayb_solver := ayb_solver_colbuf ayb_solver_lane
 ifeq ($(SYNTH_TOP),ayb_top)
-  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane ayb_solver_colbuf $(SYNTH_UNITS) ayb_top
-else ifeq ($(SYNTH_TOP),ayb_combiner)
-  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane ayb_combiner
-else ifeq ($(SYNTH_TOP),ayb_solver)
-  SYNTH_PARTS := ayb_solver_colbuf ayb_solver
-else ifeq ($(SYNTH_TOP),ayb_cmb_lane)
-  SYNTH_PARTS := ayb_cmb_prod ayb_cmb_lane
+  SYNTH_PARTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_SUBPARTS.$(unit)) $(unit)) ayb_top
 else
-  SYNTH_PARTS := $(SYNTH_TOP)
+  SYNTH_PARTS := $(SYNTH_SUBPARTS.$(SYNTH_TOP)) $(SYNTH_TOP)
 endif
 
 .PHONY: synth synth-parts

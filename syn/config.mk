@@ -43,9 +43,10 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # HIERARCHY
 # The slang frontend gives every instance its own module, so a module used many
 # times is mapped once per instance. make synth therefore synthesizes the block in
-# parts (flow variant "part"): each unit, one combiner lane, one tap product of a
-# lane and the solver's column buffers, each with the parts below it as black
-# boxes, and then stitches the netlists.
+# parts (flow variant "part"): each unit, and each repeated module once (combiner
+# lane and tap product, ingest calibration and alignment line, covariance MAC,
+# solver lane) together with the solver's column buffers, each with the parts
+# below it as black boxes, and then stitches the netlists.
 export SYNTH_HIERARCHICAL = 1
 ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_top)
@@ -58,8 +59,19 @@ ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_cmb_lane)
     export SYNTH_BLACKBOXES = ayb_cmb_prod
   endif
+  ifeq ($(SYNTH_TOP),ayb_ingest)
+    export SYNTH_BLACKBOXES = ayb_ingest_cal ayb_ingest_align
+  endif
+  ifeq ($(SYNTH_TOP),ayb_cov)
+    export SYNTH_BLACKBOXES = ayb_cov_mac
+  endif
   ifeq ($(SYNTH_TOP),ayb_solver)
-    export SYNTH_BLACKBOXES = ayb_solver_colbuf
+    export SYNTH_BLACKBOXES = ayb_solver_colbuf ayb_solver_lane
+  endif
+  # The stitch drops the parameters of a part's instances, so a part is mapped
+  # at the size its parent uses. The solver's lanes carry 13-bit tags.
+  ifeq ($(SYNTH_TOP),ayb_solver_lane)
+    export VERILOG_TOP_PARAMS = TAG_W 13
   endif
   # The area script's dch on the column buffers' muxes took ABC past 8 GB, so
   # this one part is mapped by the speed script, whose GIA passes need less.

@@ -1,7 +1,8 @@
 # GATE-LEVEL CHECKS (outside CI, after make synth)
-# Each unit's netlist replaces its RTL in turn, with the rest of the block in RTL.
-# The combiner's tap products stay RTL, as 256 of them do not fit the simulator.
-# Parameters of black boxes are dropped by the stitch, as for timing.
+# Each unit's netlists replace its RTL in turn, with the rest of the block in RTL.
+# A unit's netlist is stitched from its own part and the parts of its repeated
+# modules (SYNTH_SUBPARTS in the Makefile). Parameters of instances of parts are
+# dropped by the stitch, as for timing.
 GATE_BUILD := $(BUILD)/gate
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v \
@@ -12,27 +13,33 @@ GATE_MACROS := dv/gate/fakeram7_64x256.v dv/gate/fakeram7_256x32.v \
 GATE_RTL = $(shell syn/flist.sh $(RTL_F))
 GATE_UNITS := ayb_top ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov ayb_solver \
   ayb_regs
+GATE_REPEATED := ayb_cmb_prod ayb_cmb_lane ayb_ingest_cal ayb_ingest_align ayb_cov_mac \
+  ayb_solver_lane
+GATE_ABSTRACTS = $(sort $(foreach unit,$(SYNTH_UNITS),$(SYNTH_SUBPARTS.$(unit)))) \
+  $(SYNTH_UNITS)
 
-# netlists and replaced RTL of each unit
+# netlists and replaced RTL of each unit or part
 gate_netlist = $(SYN_WORK)/results/asap7/$(1)/part/1_2_yosys.v
-gate_parts = $(if $(filter ayb_combiner,$(1)),ayb_combiner ayb_cmb_lane, \
-  $(if $(filter ayb_solver,$(1)),ayb_solver ayb_solver_colbuf,$(1)))
-gate_replaced = $(foreach module,$(call gate_parts,$(1)),$(filter %/$(module).v,$(GATE_RTL)))
+gate_parts = $(filter-out $(GATE_RESET_RTL.$(2)),$(SYNTH_SUBPARTS.$(1)) $(1))
+gate_replaced = $(foreach module,$(call gate_parts,$(1),$(2)),$(filter %/$(module).v,$(GATE_RTL)))
+
+# The 256 tap products stay RTL in the reset check, where Icarus would run them
+# on the platform's cell models.
+GATE_RESET_RTL.reset := ayb_cmb_prod
 
 .PHONY: gate-reset
 gate-reset: $(addprefix gate-reset-,$(GATE_UNITS))
 
 gate-reset-%:
-	@for netlist in $(foreach part,$(call gate_parts,$*),$(call gate_netlist,$(part))); do \
+	@for netlist in $(foreach part,$(call gate_parts,$*,reset),$(call gate_netlist,$(part))); do \
 	  test -s $$netlist || { echo "FAIL: no netlist $$netlist, run make synth"; exit 1; }; \
 	done
 	mkdir -p $(GATE_BUILD)
-	STITCH_ABSTRACTS="ayb_cmb_prod ayb_cmb_lane ayb_solver_colbuf $(SYNTH_UNITS)" \
-	  syn/stitch.sh $(GATE_BUILD)/$*.v $* \
-	  $(foreach part,$(call gate_parts,$*),$(call gate_netlist,$(part)))
+	STITCH_ABSTRACTS="$(GATE_ABSTRACTS)" syn/stitch.sh $(GATE_BUILD)/$*.v $* \
+	  $(foreach part,$(call gate_parts,$*,reset),$(call gate_netlist,$(part)))
 	iverilog -g2005 -o $(GATE_BUILD)/reset_$*.vvp -s ayb_gate_reset_tb -I rtl/include \
 	  dv/gate/ayb_gate_reset_tb.v $(GATE_BUILD)/$*.v \
-	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_MACROS) $(GATE_CELLS) \
+	  $(filter-out $(call gate_replaced,$*,reset),$(GATE_RTL)) $(GATE_MACROS) $(GATE_CELLS) \
 	  > $(GATE_BUILD)/reset_$*.build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GATE_BUILD)/reset_$*.build.log | tail -20; exit 1; }
 	vvp -n $(GATE_BUILD)/reset_$*.vvp > $(GATE_BUILD)/reset_$*.log 2>&1
@@ -42,17 +49,20 @@ gate-reset-%:
 
 # TOP-LEVEL TESTS WITH ONE UNIT AS NETLIST
 # Yosys replaces every cell of the netlist by the function of its Liberty model
-# and flattens it. The platform's Verilog cell models are not used here, because
-# in Verilator 5.052 their flops, built from user-defined primitives, update
-# without the nonblocking delay, so two of them in a row pass data in one clock.
+# and flattens each module, but keeps the repeated parts as modules of their
+# own, so Verilator compiles each of them once and not once per instance. The
+# platform's Verilog cell models are not used here, because in Verilator 5.052
+# their flops, built from user-defined primitives, update without the
+# nonblocking delay, so two of them in a row pass data in one clock.
 # Verilator's data-flow pass is left off and its C++ is compiled after it exits,
-# to keep the peak memory of a netlist build down.
-# Checkers bound into the unit or its sub-modules look at nets that synthesis
-# renames or removes, so their binds are dropped from that build. The checkers
-# bound to ayb_top stay.
+# to keep the peak memory of a netlist build down. The repeated parts are marked
+# no_inline, and the build fails if one of them has no class of its own.
+# Checkers bound into the netlist's modules look at nets that synthesis renames
+# or removes, so their binds are dropped from that build. The checkers bound to
+# ayb_top stay.
 GATE_JOBS ?= 2
 GATE_BUILD_TIMEOUT ?= 2700
-GATE_MEMORY_GB ?= 10
+GATE_MEMORY_GB ?= 7
 GATE_TIMEOUT ?= 7200
 GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
@@ -61,28 +71,46 @@ GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
 GATE_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -j $(TB_JOBS) ,-j $(GATE_JOBS) ,$(TB_VFLAGS)))
 GATE_TEST_UNITS := ayb_regs ayb_presteer ayb_wbank ayb_ingest ayb_cov ayb_solver ayb_combiner
 
+# Parts of the solver, each run alone with the rest of the solver in RTL. The
+# sequencer is left out, because each lane's copy has its own LANE value.
+GATE_SOLVER_PARTS := ayb_solver_colbuf ayb_solver_lane ayb_solver_load ayb_solver_gram \
+  ayb_solver_pivot ayb_solver_back ayb_solver_write ayb_cfg_store ayb_solver_ctrl
+
 GATE_TEST.ayb_regs := regs_strobe:1
 GATE_TEST.ayb_presteer := random_config:1
 GATE_TEST.ayb_wbank := swap_manual:1
 GATE_TEST.ayb_ingest := random_config:1
+GATE_TEST.ayb_ingest_cal := random_config:1
+GATE_TEST.ayb_ingest_align := random_config:1
 GATE_TEST.ayb_cov := adapt_sinr1:1
 GATE_TEST.ayb_solver := adapt_sinr1:1
+$(foreach part,$(GATE_SOLVER_PARTS),$(eval GATE_TEST.$(part) := adapt_sinr1:1))
 GATE_TEST.ayb_combiner := random_config:1
-gate_unbound = $(filter-out ayb_cmb_prod,$(basename $(notdir $(wildcard rtl/$(1:ayb_%=%)/*.v))))
+gate_unbound = $(if $(wildcard rtl/$(1:ayb_%=%)/*.v), \
+  $(basename $(notdir $(wildcard rtl/$(1:ayb_%=%)/*.v))),$(call gate_parts,$(1)))
 
-.PHONY: gate-test
+.PHONY: gate-test gate-test-solver-parts
 gate-test: $(addprefix gate-test-,$(GATE_TEST_UNITS))
+gate-test-solver-parts: $(addprefix gate-test-,$(GATE_SOLVER_PARTS))
 
 gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
+	@test -n "$(GATE_TEST.$*)" || { echo "FAIL: no gate-level test named for $*"; exit 1; }
 	rm -rf $(GATE_BUILD)/$* && mkdir -p $(GATE_BUILD)/$*/checkers
-	STITCH_ABSTRACTS="ayb_cmb_prod ayb_cmb_lane ayb_solver_colbuf $(SYNTH_UNITS)" \
-	  syn/stitch.sh $(GATE_BUILD)/$*/$*.v $* \
+	STITCH_ABSTRACTS="$(GATE_ABSTRACTS)" syn/stitch.sh $(GATE_BUILD)/$*/$*.v $* \
 	  $(foreach part,$(call gate_parts,$*),$(call gate_netlist,$(part)))
+	kept="$(filter $(GATE_REPEATED),$(call gate_parts,$*))"; \
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); TMPDIR=/tmp /usr/bin/time -v \
 	  -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
 	  -p "read_liberty -ignore_miss_func $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
-	  hierarchy -top $*; flatten; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
+	  hierarchy -top $*; $${kept:+setattr -mod -set keep_hierarchy 1 $$kept;} flatten; \
+	  hierarchy -top $*; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
 	  write_verilog -noattr $(GATE_BUILD)/$*/$*.flat.v"
+	{ echo '`verilator_config'; \
+	  for module in $(filter $(GATE_REPEATED),$(call gate_parts,$*)); do \
+	    grep -q "^module $$module(" $(GATE_BUILD)/$*/$*.flat.v \
+	      || { echo "FAIL: $$module is not a module of the netlist" >&2; exit 1; }; \
+	    echo "no_inline -module \"$$module\""; \
+	  done; } > $(GATE_BUILD)/$*/no_inline.vlt
 	for checker in $(TB_CHECKERS); do \
 	  awk -v unbound="$(call gate_unbound,$*)" \
 	    'BEGIN { n = split(unbound, names, " "); for (i = 1; i <= n; i++) drop[names[i]] = 1 } \
@@ -92,13 +120,18 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	done 2> $(GATE_BUILD)/$*/dropped_binds.txt
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
 	  timeout $(GATE_BUILD_TIMEOUT) sh -c 'verilator $(GATE_VFLAGS) -fno-dfg \
-	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
+	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb $(GATE_BUILD)/$*/no_inline.vlt \
 	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.flat.v $(GATE_MACROS) \
 	  $(patsubst dv/checkers/%,$(GATE_BUILD)/$*/checkers/%,$(TB_SOURCES)) && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
 	  OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2' > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; \
 	  echo "FAIL: build of $* failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
 	  exit 1; }
+	@for module in $(filter $(GATE_REPEATED),$(call gate_parts,$*)); do \
+	  ls $(GATE_BUILD)/$*/obj | grep -qE "^Vayb_tb_$${module}(__[0-9A-Za-z_]*)?\.h$$" \
+	    || { echo "FAIL: $$module has no class of its own, so it was inlined"; exit 1; }; \
+	  echo "$$module: one class, $$(grep -c "^ *$$module " $(GATE_BUILD)/$*/$*.flat.v) instances"; \
+	done
 	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/build.time
 	$(PYTHON) -u dv/tb/run_tests.py --bin $(GATE_BUILD)/$*/obj/ayb_tb --out $(GATE_BUILD)/$* \
 	  --jobs 1 --timeout $(GATE_TIMEOUT) --adapt-dir $(ADAPT_DIR) -v $(GATE_TEST.$*)
