@@ -18,6 +18,16 @@ endif
 ifneq ($(filter ayb_solver_%,$(SYNTH_TOP)),)
   SYNTH_UNIT := solver
 endif
+# Parts of make synth read only their unit's list, so that a change elsewhere
+# does not map them again.
+ifeq ($(FLOW_VARIANT),part)
+  ifneq ($(filter ayb_ingest_%,$(SYNTH_TOP)),)
+    SYNTH_UNIT := ingest
+  endif
+  ifneq ($(filter ayb_cov_%,$(SYNTH_TOP)),)
+    SYNTH_UNIT := cov
+  endif
+endif
 SYNTH_UNIT_LIST := $(RTL_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).f
 ifeq ($(SYNTH_TOP),ayb_top)
   SYNTH_LISTS := $(RTL_DIR)/ayb.f

@@ -50,13 +50,16 @@ gate-reset-%:
 # TOP-LEVEL TESTS WITH ONE UNIT AS NETLIST
 # Yosys replaces every cell of the netlist by the function of its Liberty model
 # and flattens each module, but keeps the repeated parts as modules of their
-# own, so Verilator compiles each of them once and not once per instance. The
-# platform's Verilog cell models are not used here, because in Verilator 5.052
-# their flops, built from user-defined primitives, update without the
-# nonblocking delay, so two of them in a row pass data in one clock.
+# own. The platform's Verilog cell models are not used here, because in
+# Verilator 5.052 their flops, built from user-defined primitives, update
+# without the nonblocking delay, so two of them in a row pass data in one clock.
+# Each repeated part is verilated alone into a library (--lib-create), bottom
+# up, and its instances call that one compiled model through the wrapper that
+# Verilator writes. Verilator expands every instance of a module it compiles,
+# also in its hierarchical mode, and one combiner lane with its 64 tap products
+# ran past 7 GB that way.
 # Verilator's data-flow pass is left off and its C++ is compiled after it exits,
-# to keep the peak memory of a netlist build down. The repeated parts are marked
-# no_inline, and the build fails if one of them has no class of its own.
+# to keep the peak memory of a netlist build down.
 # Checkers bound into the netlist's modules look at nets that synthesis renames
 # or removes, so their binds are dropped from that build. The checkers bound to
 # ayb_top stay.
@@ -105,12 +108,30 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	  hierarchy -top $*; $${kept:+setattr -mod -set keep_hierarchy 1 $$kept;} flatten; \
 	  hierarchy -top $*; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
 	  write_verilog -noattr $(GATE_BUILD)/$*/$*.flat.v"
-	{ echo '`verilator_config'; \
-	  for module in $(filter $(GATE_REPEATED),$(call gate_parts,$*)); do \
-	    grep -q "^module $$module(" $(GATE_BUILD)/$*/$*.flat.v \
-	      || { echo "FAIL: $$module is not a module of the netlist" >&2; exit 1; }; \
-	    echo "no_inline -module \"$$module\""; \
-	  done; } > $(GATE_BUILD)/$*/no_inline.vlt
+	mkdir -p $(GATE_BUILD)/$*/blocks
+	awk -v blocks="$(filter $(GATE_REPEATED),$(call gate_parts,$*))" -v dir=$(GATE_BUILD)/$*/blocks \
+	  'BEGIN { n = split(blocks, names, " "); for (i = 1; i <= n; i++) block[names[i]] = 1 } \
+	   /^module / { name = $$2; sub(/\(.*/, "", name); out = (name in block) ? dir "/" name ".v" : "" } \
+	   out != "" { print > out; next } { print }' \
+	  $(GATE_BUILD)/$*/$*.flat.v > $(GATE_BUILD)/$*/$*.rest.v
+	@wrappers=; libraries=; for module in $(filter $(GATE_REPEATED),$(call gate_parts,$*)); do \
+	  test -s $(GATE_BUILD)/$*/blocks/$$module.v \
+	    || { echo "FAIL: $$module is not a module of the netlist"; exit 1; }; \
+	  echo "library of $$module"; \
+	  ( ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v \
+	    -o $(GATE_BUILD)/$*/blocks/$$module.time timeout $(GATE_BUILD_TIMEOUT) sh -c \
+	    "verilator --cc --lib-create $$module --top-module $$module -Wno-fatal -fno-dfg \
+	    --x-assign unique --x-initial unique --timescale 1ps/1ps -j $(GATE_JOBS) \
+	    --output-split 3000 --output-split-cfuncs 2000 \
+	    --Mdir $(GATE_BUILD)/$*/blocks/$$module $(GATE_BUILD)/$*/blocks/$$module.v $$wrappers $(GATE_MACROS) \
+	    && $(MAKE) -C $(GATE_BUILD)/$*/blocks/$$module -f V$$module.mk -j $(GATE_JOBS) \
+	    OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" ) > $(GATE_BUILD)/$*/blocks/$$module.log 2>&1 \
+	    || { tail -20 $(GATE_BUILD)/$*/blocks/$$module.log; \
+	    echo "FAIL: library of $$module failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
+	    exit 1; }; \
+	  wrappers="$(abspath $(GATE_BUILD))/$*/blocks/$$module/$$module.sv $$wrappers"; \
+	  libraries="$(abspath $(GATE_BUILD))/$*/blocks/$$module/lib$$module.a $$libraries"; \
+	done; echo "$$wrappers" > $(GATE_BUILD)/$*/wrappers.f; echo "$$libraries" > $(GATE_BUILD)/$*/libraries.f
 	for checker in $(TB_CHECKERS); do \
 	  awk -v unbound="$(call gate_unbound,$*)" \
 	    'BEGIN { n = split(unbound, names, " "); for (i = 1; i <= n; i++) drop[names[i]] = 1 } \
@@ -120,17 +141,19 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	done 2> $(GATE_BUILD)/$*/dropped_binds.txt
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
 	  timeout $(GATE_BUILD_TIMEOUT) sh -c 'verilator $(GATE_VFLAGS) -fno-dfg \
-	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb $(GATE_BUILD)/$*/no_inline.vlt \
-	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.flat.v $(GATE_MACROS) \
-	  $(patsubst dv/checkers/%,$(GATE_BUILD)/$*/checkers/%,$(TB_SOURCES)) && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
+	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
+	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.rest.v \
+	  $$(cat $(GATE_BUILD)/$*/wrappers.f) $(GATE_MACROS) \
+	  $(patsubst dv/checkers/%,$(GATE_BUILD)/$*/checkers/%,$(TB_SOURCES)) \
+	  $$(cat $(GATE_BUILD)/$*/libraries.f) && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
 	  OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2' > $(GATE_BUILD)/$*/build.log 2>&1 \
 	  || { tail -20 $(GATE_BUILD)/$*/build.log; \
 	  echo "FAIL: build of $* failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
 	  exit 1; }
 	@for module in $(filter $(GATE_REPEATED),$(call gate_parts,$*)); do \
-	  ls $(GATE_BUILD)/$*/obj | grep -qE "^Vayb_tb_$${module}(__[0-9A-Za-z_]*)?\.h$$" \
-	    || { echo "FAIL: $$module has no class of its own, so it was inlined"; exit 1; }; \
-	  echo "$$module: one class, $$(grep -c "^ *$$module " $(GATE_BUILD)/$*/$*.flat.v) instances"; \
+	  ! ls $(GATE_BUILD)/$*/obj | grep -q "^Vayb_tb_$${module}[._]" \
+	    || { echo "FAIL: $$module was compiled into the testbench, not only its library"; exit 1; }; \
+	  echo "$$module: one library, $$(grep -c "^ *$$module " $(GATE_BUILD)/$*/$*.flat.v) instances in the netlist, peak $$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(GATE_BUILD)/$*/blocks/$$module.time) kB"; \
 	done
 	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/build.time
 	$(PYTHON) -u dv/tb/run_tests.py --bin $(GATE_BUILD)/$*/obj/ayb_tb --out $(GATE_BUILD)/$* \
