@@ -67,6 +67,9 @@ GATE_JOBS ?= 2
 GATE_BUILD_TIMEOUT ?= 2700
 GATE_MEMORY_GB ?= 7
 GATE_TIMEOUT ?= 7200
+# A netlist library is tens of megabytes of straight-line C++, which GCC takes
+# several times longer to compile at -O2 than at -O1.
+GATE_LIBRARY_OPT ?= -O1
 GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
@@ -125,7 +128,8 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	    --output-split 3000 --output-split-cfuncs 2000 \
 	    --Mdir $(GATE_BUILD)/$*/blocks/$$module $(GATE_BUILD)/$*/blocks/$$module.v $$wrappers $(GATE_MACROS) \
 	    && $(MAKE) -C $(GATE_BUILD)/$*/blocks/$$module -f V$$module.mk -j $(GATE_JOBS) \
-	    OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" ) > $(GATE_BUILD)/$*/blocks/$$module.log 2>&1 \
+	    OPT_FAST=$(GATE_LIBRARY_OPT) OPT_SLOW=$(GATE_LIBRARY_OPT) OPT_GLOBAL=-O2" ) \
+	    > $(GATE_BUILD)/$*/blocks/$$module.log 2>&1 \
 	    || { tail -20 $(GATE_BUILD)/$*/blocks/$$module.log; \
 	    echo "FAIL: library of $$module failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
 	    exit 1; }; \
@@ -153,7 +157,7 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	@for module in $(filter $(GATE_REPEATED),$(call gate_parts,$*)); do \
 	  ! ls $(GATE_BUILD)/$*/obj | grep -q "^Vayb_tb_$${module}[._]" \
 	    || { echo "FAIL: $$module was compiled into the testbench, not only its library"; exit 1; }; \
-	  echo "$$module: one library, $$(grep -c "^ *$$module " $(GATE_BUILD)/$*/$*.flat.v) instances in the netlist, peak $$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(GATE_BUILD)/$*/blocks/$$module.time) kB"; \
+	  echo "$$module: one library, $$(grep -c "^ *$$module " $(GATE_BUILD)/$*/$*.flat.v) instances in its parent module, peak $$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(GATE_BUILD)/$*/blocks/$$module.time) kB"; \
 	done
 	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/build.time
 	$(PYTHON) -u dv/tb/run_tests.py --bin $(GATE_BUILD)/$*/obj/ayb_tb --out $(GATE_BUILD)/$* \
