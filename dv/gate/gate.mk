@@ -50,7 +50,8 @@ gate-reset-%:
 # TOP-LEVEL TESTS WITH ONE UNIT AS NETLIST
 # Yosys replaces every cell of the netlist by the function of its Liberty model
 # and flattens each module, but keeps the repeated parts as modules of their
-# own. The platform's Verilog cell models are not used here, because in
+# own. The keep_hierarchy marks of synthesis are cleared first, so a part is
+# flattened into one module. The platform's Verilog cell models are not used here, because in
 # Verilator 5.052 their flops, built from user-defined primitives, update
 # without the nonblocking delay, so two of them in a row pass data in one clock.
 # Each repeated part is verilated alone into a library (--lib-create), bottom
@@ -108,7 +109,8 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); TMPDIR=/tmp /usr/bin/time -v \
 	  -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
 	  -p "read_liberty -ignore_miss_func $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
-	  hierarchy -top $*; $${kept:+setattr -mod -set keep_hierarchy 1 $$kept;} flatten; \
+	  hierarchy -top $*; setattr -mod -unset keep_hierarchy; \
+	  $${kept:+setattr -mod -set keep_hierarchy 1 $$kept;} flatten; \
 	  hierarchy -top $*; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
 	  write_verilog -noattr $(GATE_BUILD)/$*/$*.flat.v"
 	mkdir -p $(GATE_BUILD)/$*/blocks

@@ -168,7 +168,11 @@ make lint test elab coverage formal mutants-ci
   on both beams, outside CI. The combiner's tap products stay RTL.
 - `make gate-test`: after `make synth`, each unit's netlist in turn inside the
   top-level testbench with the rest in RTL, running one top-level test with the
-  model's checks (`gate-test-<unit>` for one), outside CI.
+  model's checks (`gate-test-<unit>` for one), outside CI. A repeated part (tap
+  product, combiner lane, ingest calibration and alignment line, covariance MAC,
+  solver lane) is verilated once into a library that all its instances share.
+  `make gate-test-solver-parts` runs the solver's parts one at a time with the
+  rest of the solver in RTL.
 - `make pnr`: place and route of one module through the OpenROAD flow, with
   timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
 
@@ -212,15 +216,18 @@ whole block would map each repeated module once per instance, and a flat run of
 the whole block does not fit this machine. The block is therefore synthesized in
 parts, each in its own flow run with the parts below it as black boxes:
 
-- each unit whole (ingest, pre-steering, weight bank, covariance estimator,
-  solver, register file),
-- the combiner's tap product `ayb_cmb_prod`, mapped once for its 256 instances,
-- the combiner lane `ayb_cmb_lane` around its products, mapped once for its four
-  instances,
+- each repeated module once: the combiner's tap product `ayb_cmb_prod` (256
+  instances) and lane `ayb_cmb_lane` (4), the ingest calibration
+  `ayb_ingest_cal` (32) and alignment line `ayb_ingest_align` (16), the
+  covariance MAC `ayb_cov_mac` (33) and the solver lane `ayb_solver_lane` (8),
 - the solver's column buffers `ayb_solver_colbuf`, mapped by the flow's speed
   script because the area script took ABC past 8 GB on their muxes,
-- the combiner, the solver and the top themselves, with their lanes, column
-  buffers or units as black boxes.
+- every unit and the top around them, with those modules, or the units, as
+  black boxes.
+
+The netlist of a repeated module keeps its name, and `syn/config.mk` gives each
+part the parameters with which its parent instantiates it (the solver lane's
+13-bit tags). Layout runs (`make pnr`) do not use these black boxes.
 
 `syn/stitch.sh` joins the netlists into one hierarchical netlist of `ayb_top`,
 which OpenSTA times as a whole, so the paths between units are timed too. The tap
