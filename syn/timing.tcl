@@ -31,13 +31,6 @@ set reset_pins [concat \
 if { [llength $reset_pins] > 0 } {
   set_false_path -to $reset_pins
 }
-# The synchronized reset of the block drives every reset pin from one unbuffered
-# net, so paths from the synchronizer through that net into logic wait for the
-# buffered reset tree of the layout.
-set reset_sync [get_cells -quiet u_rst_sync/*]
-if { [llength $reset_sync] > 0 } {
-  set_false_path -from $reset_sync
-}
 
 # GROUPS
 # Cells and slack are summed per module of the instances just below the top, so

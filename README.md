@@ -239,9 +239,9 @@ by its instances. `make synth` fails on a missing netlist or report, a parse
 error, a black box, or a path from an input port to an output port without a
 register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
 
-Paths that start at the reset synchronizer are not timed before placement. Its
-output drives some 63,000 reset pins on one unbuffered net, and the register file
-also uses it as data, so those paths wait for the buffered reset tree of a layout.
+The reset synchronizer's output drives only reset pins, some 63,000 of them on
+one unbuffered net, and those wait for the buffered reset tree of a layout. Its
+other paths are timed like any other.
 
 Figures of the whole block from `make synth` (slow corner, 2,778 ps, before
 placement; slack of data pins):
