@@ -61,6 +61,8 @@ gate-reset-%:
 # ran past 7 GB that way.
 # Verilator's data-flow pass is left off and its C++ is compiled after it exits,
 # to keep the peak memory of a netlist build down.
+# A part mapped with parameters (VERILOG_TOP_PARAMS in syn/config.mk) gets them
+# on its library's wrapper, which stops the simulation if its parent sets others.
 # Checkers bound into the netlist's modules look at nets that synthesis renames
 # or removes, so their binds are dropped from that build. The checkers bound to
 # ayb_top stay.
@@ -135,6 +137,18 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	    || { tail -20 $(GATE_BUILD)/$*/blocks/$$module.log; \
 	    echo "FAIL: library of $$module failed, or ran past $(GATE_BUILD_TIMEOUT) s or $(GATE_MEMORY_GB) GB"; \
 	    exit 1; }; \
+	  params="$$($(SYN_FLOW) SYNTH_TOP=$$module print-VERILOG_TOP_PARAMS \
+	    | sed -n 's/^VERILOG_TOP_PARAMS: *//p')"; \
+	  if [ -n "$$params" ]; then \
+	    awk -v module=$$module -v params="$$params" \
+	      'BEGIN { n = split(params, p, " "); \
+	         for (i = 1; i < n; i += 2) { head = head sep "parameter integer " p[i] " = " p[i + 1]; \
+	           test = test " || " p[i] " != " p[i + 1]; sep = ", " } } \
+	       $$0 == "module " module " (" { print "module " module " #(" head ") ("; next } \
+	       /^endmodule/ { print "  initial if (0" test ") $$fatal(1, \"" module " netlist has other parameters\");" } \
+	       { print }' $(GATE_BUILD)/$*/blocks/$$module/$$module.sv > $(GATE_BUILD)/$*/blocks/$$module/params.sv \
+	    && mv $(GATE_BUILD)/$*/blocks/$$module/params.sv $(GATE_BUILD)/$*/blocks/$$module/$$module.sv; \
+	  fi; \
 	  wrappers="$(abspath $(GATE_BUILD))/$*/blocks/$$module/$$module.sv $$wrappers"; \
 	  libraries="$(abspath $(GATE_BUILD))/$*/blocks/$$module/lib$$module.a $$libraries"; \
 	done; echo "$$wrappers" > $(GATE_BUILD)/$*/wrappers.f; echo "$$libraries" > $(GATE_BUILD)/$*/libraries.f
