@@ -71,18 +71,23 @@ Missed or unmeasured targets
        (56,916 with its 4 macros), the load (57,212), Gram (94,705), pivot
        (47,100), reciprocal square root (40,962) and back-substitution (40,726)
        units. The write unit (17,855) has not been laid out for lack of time.
-   * - gate-level tests of ingest and the solver
-     - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
-       passed, because their builds do not fit the shared 24 GB machine. The
-       covariance estimator (564,916 cells) was the largest unit that ran, and
-       its Verilator build peaked at 9.5 GB. For ingest (737,373 cells) the Yosys
-       flattening step took 7.7 GB, and Verilator ran out of memory at the
-       10 GB cap (``GATE_MEMORY_GB``) after 82 seconds. The solver, whose
-       column buffers alone are 754,897 cells, has not been built. The other five
-       units pass their gate-level tests. The register file and the weight bank
-       ran from netlists of the present RTL. Pre-steering, the combiner and the
-       covariance estimator ran from netlists and with a testbench of an earlier
-       revision, in which the RTL of those three units was the same as now.
+   * - gate-level test of the solver
+     - ``make gate-test-ayb_solver`` has not been run. Its column buffers are
+       one module of about 755,000 cells, which the top-level build would
+       flatten, and the covariance estimator's flat build (564,916 cells)
+       already peaked at 9.5 GB, above the 7 GB cap (``GATE_MEMORY_GB``). The
+       parts of the solver one at a time (``make gate-test-solver-parts``) have
+       not passed either. The first run of the solver lane stopped on its
+       parameter, which the library wrapper now carries. The run of the Gram
+       unit was stopped in its C++ compile to free the cores for synthesis,
+       and the other parts have not been started.
+   * - gate-level tests from earlier netlists
+     - The combiner with all 256 tap products and ingest pass from netlists of
+       the present RTL. The register file, weight bank, pre-steering and
+       covariance estimator last passed with the earlier flow, from netlists and
+       a testbench of an earlier revision. The RTL of pre-steering, the weight
+       bank and the covariance estimator is unchanged since, but that of the
+       register file has changed.
 
 Weaknesses
 ----------

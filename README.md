@@ -61,7 +61,7 @@ simulation models, or by synthesis and layout where the row says so.
 | timing at 360 MHz, slow corner, before placement | no negative slack | +228 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
 | block size before placement | none | 7.4 million cells, 290,288 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
-| one top-level test with a unit's netlist in place of its RTL | passes | passes for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering and combiner with RTL tap products (`random_config`) and covariance estimator (`adapt_sinr1`); not run for ingest and the solver, whose builds do not fit in memory | `make gate-test` |
+| one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the combiner with all 256 tap products and ingest (`random_config`, 6,597 checks each, builds at most 1.1 GB); passed with the earlier flow from earlier netlists for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering (`random_config`) and covariance estimator (`adapt_sinr1`); not run for the solver, see the known issues | `make gate-test` |
 | control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of every run: register file and weight bank from netlists of the present RTL, top, ingest, pre-steering, combiner with RTL tap products, covariance estimator and solver from earlier netlists (the solver's and the top's RTL has changed since) | `make gate-reset` |
 
 ### Place and route
@@ -230,12 +230,14 @@ part the parameters with which its parent instantiates it (the solver lane's
 13-bit tags). Layout runs (`make pnr`) do not use these black boxes.
 
 `syn/stitch.sh` joins the netlists into one hierarchical netlist of `ayb_top`,
-which OpenSTA times as a whole, so the paths between units are timed too. The tap
-product is the one exception. Its 256 flat copies (about 3.9 million cells) do not
-fit the timer's memory beside the rest of the block, so it is timed alone and
-enters the block as a timing model that OpenSTA writes from its netlist. Its
+which OpenSTA times as a whole, so the paths between units are timed too. The
+tap product, the ingest calibration and alignment line and the covariance MAC
+are the exceptions. Their flat copies (about 5.1 million cells together) would
+not fit the timer's memory beside the rest of the block, so each is timed alone
+and enters the block as a timing model that OpenSTA writes from its netlist. Its
 register-to-register slack comes from its own run, and its counts are multiplied
-by its instances. `make synth` fails on a missing netlist or report, a parse
+by its instances. The solver lane stays a netlist, because a model would not
+count its macros. `make synth` fails on a missing netlist or report, a parse
 error, a black box, or a path from an input port to an output port without a
 register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
 
