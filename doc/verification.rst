@@ -824,7 +824,7 @@ stimulus only. The streaming tests are checked by the streaming model and the
        after it and nine cycles before it, one SINGLE window each. The shadow is
        read back after each clear
    * - ``adapt_clear_alone``
-     - 1
+     - 1, 2
      - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
        the beam's own last shadow write, one SINGLE window each. Beam 0 solving
        alone with a swap offset of 0, so its late swap is due on the beat of that
@@ -832,11 +832,22 @@ stimulus only. The streaming tests are checked by the streaming model and the
        after its last write. After each solve the shadow, the live bank,
        BEAM_STATUS and INT_STATUS are read back
    * - ``adapt_clear_both``
-     - 1
+     - 1, 2
      - the same with both beams taking part. Beam 0 is cleared around its own
        last write (13,165 clocks) with a swap offset of 0, and beam 1 around the
        last write of the solve (13,231 clocks) with both swap samples' beats
        four cycles after it. The other beam's swap is collected each time
+   * - ``adapt_clear_swap``
+     - 1, 2
+     - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
+       the beat that carries the beam's automatic swap sample, one SINGLE
+       window each. The swap sample's beat comes six cycles after the last
+       shadow write, so only the swap is pending. Beam 0 solving alone with an
+       even swap sample and beam 1 alone with an odd one, then both beams with
+       both swaps due on one beat, beam 0 cleared with an odd sample and beam 1
+       with an even one. After each clear INT_STATUS, BEAM_STATUS, the live
+       bank and the shadow are read back, and the other beam's swap is
+       collected
    * - ``adapt_meet_write``
      - 1
      - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
@@ -1028,10 +1039,11 @@ APB port opens one cycle after the block leaves reset, while lane beats are
 still taken from the first cycle. The models and the checkers follow both (see
 *APB timing*, the checker table and the model additions of *Requests that
 meet*). The register checkers bound to ``ayb_regs`` and their formal mirrors
-expect no host port selected and no PREADY before the second and third cycle
-out of reset, and a local access that starts in the first cycle to complete in
-the third. ``adapt_meet_last`` now also reads the shadow back, and
-``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were added.
+expect no host port selected in the first cycle out of reset, no PREADY and no
+new setting in the first two, and a local access that starts in the first
+cycle to complete in the third. ``adapt_meet_last`` now also reads the shadow
+back, and ``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were
+added.
 
 On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
 misses: after a clear one cycle before the last write, weight 63 of the shadow
@@ -1084,7 +1096,77 @@ minutes on the shared machine.
        COUNTER_LO read three and a CFG_C read 258, still bounded by the clear of
        the constraint RAMs (``meet_reset_hold``)
 
-The clear tests run on seed 1 only, like the other tests of meeting points.
+The clear tests were added on seed 2 as well after that run, because a seed
+changes their scenario data, and both seed 2 runs pass.
+After a later clean-up of the adaptive checker that changed none of its rules,
+the 47 adaptive logs of that run were checked again and all pass. After the
+register mirror gained its check of the second cycle out of reset, 16 runs were
+repeated with ``dv/tb/run_tests.py`` (``reset_first`` and ``reset_alone`` and
+``reset_traffic`` on both seeds, ``reset_solve``, ``reset_solve_both``,
+``reset_solve_beam1``, ``meet_reset_hold``, ``regs_basic``, ``regs_strobe``,
+``adapt_reset``, ``adapt_clear_alone``, ``adapt_clear_both`` and
+``adapt_meet_last`` on seed 1), and all pass.
+
+Clear of ADAPTIVE at an automatic swap beat
+-------------------------------------------
+
+A clear of ADAPTIVE now discards an automatic swap whose swap sample's beat is
+on the lane ports in the cycle of the clear or later, and a swap whose beat came
+earlier has been made. ``adapt_clear_swap`` drives that meeting (see the test
+table of *Requests that meet*). The testbench places the clear from the
+window-end beat, the swap offset and the rule of *Automatic swaps*, because its
+streams have no gaps. The adaptive checker needed no new rule. It applies the
+access of a cycle before the beat of that cycle, so a clear in the cycle of the
+swap beat drops the pending swap, and it expects BEAMb_DISCARD only when a swap
+or a result was dropped.
+
+To see that the run tells the outcomes apart, we checked the seed 1 log again
+with two altered copies of the checker, kept outside the repository. A copy
+that lets a clear leave the pending swap in place reported 1,412 misses, and
+one that lets the swap beat win over a clear in its own cycle reported 1,204.
+The first of these is at the clear in the cycle of the beat, where that copy
+expects a swap that the design does not make, and most of the rest follow from
+the live bank that it then gets wrong.
+
+We ran ``make test-top TB_JOBS=2 TB_PAR=2`` with ``adapt_clear_swap`` on seeds
+1 and 2, and then with ``adapt_clear_alone``, ``adapt_clear_both`` and
+``adapt_meet_last`` on seed 1, on the RTL of this branch. The other entries
+were not rerun, because only the test list, the new test and the checker's
+list of scenarios changed.
+
+No test drives a clear in a cycle without a beat, with the swap sample's beat
+after the gap, or a clear meeting a late automatic swap other than at the last
+shadow write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - ``adapt_clear_swap`` passes on both seeds with 5,390 checks each and
+       no KNOWN check. Each run is 366,611 cycles and took about a minute of
+       simulation on the shared machine. ``adapt_clear_alone``,
+       ``adapt_clear_both`` and ``adapt_meet_last`` pass with 2,399, 3,399 and
+       1,460 checks
+   * - clear one cycle before or in the swap beat
+     - BEAMb_DISCARD set, no BEAMb_SWAP of that beam, LIVE unchanged in
+       BEAM_STATUS, the old live bank in LIVE_W, LIVE_SCALE and LIVE_TTD, the
+       whole result in the shadow, and every ``tuser`` bank bit of the beam
+       unchanged past the swap sample. Beam 0 and beam 1, alone and with both
+       beams taking part, even and odd swap samples
+   * - clear one cycle after the swap beat
+     - the swap made on its sample (lane 1 for an odd one), BEAMb_SWAP set with
+       LATE and DISCARD clear, LIVE flipped and the old live set in the shadow
+   * - the other beam
+     - with both beams taking part, the beam that stays swaps on the same beat
+       in all six rounds, at 13,237 clocks after the window end
+   * - solve
+     - SOLVE_CYCLES reads 13,165, 13,167 and 13,231 in every round, so a
+       clear after the last shadow write does not change it. Every output
+       sample of both beams matches the model (549,706 of beam 0 and 368,619
+       of beam 1 on seed 1)
 
 Covariance estimator unit test
 ------------------------------
