@@ -104,16 +104,15 @@ Weaknesses
   register. The port is now opened by a flop of its own and the solver takes
   the registered ADAPTIVE bit, and ``make synth`` and the register file's layout
   have not been run since.
-* ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
-  output now drives reset pins only, which that script excludes anyway, so the
-  exclusion hides no data path but is no longer needed.
 * Four passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
   multiplier, the covariance MAC and the combiner lane) ran with the
   configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.
   They have not been run again with the present configuration.
-* ``make gate-reset`` last ran on the present RTL for the register file and the
-  weight bank. Its runs of the solver and the top used netlists of an earlier
-  revision, and the RTL of both has changed since.
+* ``make gate-reset`` ran from netlists of the present RTL for the top and every
+  unit but the solver. The solver's run needs the netlist of its column buffers,
+  whose synthesis had not finished, so the solver was last checked from netlists
+  of an earlier revision, and its RTL has changed since. The combiner's tap
+  products stay RTL in this check.
 * The passing layout of the reduced combiner lane resumed at clock tree synthesis
   from the placement of its first attempt, after the hold repair margin was
   changed, and it used the configuration as it stood then. A clean rerun with
