@@ -95,11 +95,10 @@ synth-parts:
 	    || { echo "no netlist or statistics of $$part"; exit 1; }; \
 	done
 
-# A repeated part without macros or parts of its own enters the timing of its
-# parent as its own timing model, so the timer holds the rest of the block in
-# memory. The solver lane holds macros, which a model would not count.
+# A repeated part without parts of its own enters the timing of its parent as
+# its own timing model, so the timer holds the rest of the block in memory.
 SYNTH_ABSTRACTS := $(filter-out $(SYNTH_TOP),$(filter ayb_cmb_prod ayb_ingest_cal \
-  ayb_ingest_align ayb_cov_mac,$(SYNTH_PARTS)))
+  ayb_ingest_align ayb_cov_mac ayb_solver_lane,$(SYNTH_PARTS)))
 SYN_ABSTRACT_DIR := $(SYN_WORK)/abstract
 SYN_STITCHED := $(filter-out $(SYNTH_ABSTRACTS),$(SYNTH_PARTS))
 SYN_STA_SETUP := export TIMING_LIBS="$$($(SYN_FLOW) SYNTH_TOP=$(SYNTH_TOP) print-LIB_FILES \

@@ -76,11 +76,13 @@ Missed or unmeasured targets
        one module of about 755,000 cells, which the top-level build would
        flatten, and the covariance estimator's flat build (564,916 cells)
        already peaked at 9.5 GB, above the 7 GB cap (``GATE_MEMORY_GB``). The
-       parts of the solver one at a time (``make gate-test-solver-parts``) have
-       not passed either. The first run of the solver lane stopped on its
-       parameter, which the library wrapper now carries. The run of the Gram
-       unit was stopped in its C++ compile to free the cores for synthesis,
-       and the other parts have not been started.
+       parts of the solver run one at a time (``make gate-test-solver-parts``).
+       The lane (all eight lanes from one netlist library) and the write unit
+       pass ``adapt_sinr1`` (9,534 checks each, builds at most 1.1 GB). The
+       run of the Gram unit was stopped in its C++ compile to free the cores
+       for synthesis. The load and back-substitution units, the configuration
+       store, the column buffers and the control have not been run. The sequencer is left out of that list, because each lane's copy
+       has its own ``LANE`` value.
    * - gate-level tests from earlier netlists
      - The combiner with all 256 tap products and ingest pass from netlists of
        the present RTL. The register file, weight bank, pre-steering and

@@ -12,10 +12,10 @@ if { [info exists ::env(TIMING_ABSTRACTS)] } {
   foreach { model counts } $::env(TIMING_ABSTRACTS) {
     read_liberty $model
     set file [open $counts r]
-    lassign [split [string trim [read $file]]] name part_cells part_flops part_area \
-      part_slack
+    lassign [split [string trim [read $file]]] name part_cells part_flops part_macros \
+      part_area part_slack
     close $file
-    set abstract($name) [list $part_cells $part_flops $part_area $part_slack]
+    set abstract($name) [list $part_cells $part_flops $part_macros $part_area $part_slack]
     lappend abstract_cells $name
   }
 }
@@ -84,9 +84,10 @@ foreach inst [sta::network_leaf_instances] {
   }
   set cell_name [get_name $lib_cell]
   if { [lsearch -exact $abstract_cells $cell_name] >= 0 } {
-    lassign $abstract($cell_name) part_cells part_flops part_area part_slack
+    lassign $abstract($cell_name) part_cells part_flops part_macros part_area part_slack
     incr cells($group) $part_cells
     incr flops($group) $part_flops
+    incr macros($group) $part_macros
     set area($group) [expr { $area($group) + $part_area }]
     if { $slack($group) == "" || $part_slack < $slack($group) } {
       set slack($group) $part_slack
@@ -194,8 +195,8 @@ if { [info exists ::env(TIMING_MODEL)] } {
   set internal_slack [get_property [lindex $internal 0] slack]
   write_timing_model -library_name $top -cell_name $top $::env(TIMING_MODEL)
   set counts [open $::env(TIMING_MODEL_COUNTS) w]
-  puts $counts [format "%s %d %d %.1f %.1f" $top $total_cells $total_flops $total_area \
-    $internal_slack]
+  puts $counts [format "%s %d %d %d %.1f %.1f" $top $total_cells $total_flops $total_macros \
+    $total_area $internal_slack]
   close $counts
   lappend lines [format "register-to-register slack for the model: %.0f" $internal_slack]
 }

@@ -231,13 +231,12 @@ part the parameters with which its parent instantiates it (the solver lane's
 
 `syn/stitch.sh` joins the netlists into one hierarchical netlist of `ayb_top`,
 which OpenSTA times as a whole, so the paths between units are timed too. The
-tap product, the ingest calibration and alignment line and the covariance MAC
-are the exceptions. Their flat copies (about 5.1 million cells together) would
-not fit the timer's memory beside the rest of the block, so each is timed alone
-and enters the block as a timing model that OpenSTA writes from its netlist. Its
-register-to-register slack comes from its own run, and its counts are multiplied
-by its instances. The solver lane stays a netlist, because a model would not
-count its macros. `make synth` fails on a missing netlist or report, a parse
+repeated parts (tap product, ingest calibration and alignment line, covariance
+MAC and solver lane) are the exceptions. Their flat copies (about 5.6 million
+cells together) do not fit the timer's 7 GB beside the rest of the block, so
+each is timed alone and enters the block as a timing model that OpenSTA writes
+from its netlist. Its register-to-register slack comes from its own run, and its
+counts, macros included, are multiplied by its instances. `make synth` fails on a missing netlist or report, a parse
 error, a black box, or a path from an input port to an output port without a
 register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
 
