@@ -22,15 +22,15 @@ Missed or unmeasured targets
      - reason
    * - full-size synthesis
      - ``make synth`` synthesizes the whole block in parts and times the stitched
-       netlist (7.4 million cells, 290,288 flops, 33 macros). The tap product of
-       the combiner enters that run as a timing model, because its 256 flat copies
-       do not fit the timer's memory beside the rest. Paths from the reset
-       synchronizer are not timed before placement, because its net is unbuffered
-       until layout. Every unit has positive setup slack at the slow corner before
-       placement (worst +228 ps, weight bank from ``penable``), and no input port
-       reaches an output port without a register. This stays open until the
-       layout confirms the figures, because they carry no wires, no clock tree and
-       no reset tree.
+       netlist (7.35 million cells, 290,353 flops, 33 macros). The repeated
+       parts (tap product, ingest calibration and alignment line, covariance
+       MAC, solver lane) enter that run as timing models, because their flat
+       copies do not fit the timer's 7 GB beside the rest. Every unit has
+       positive setup slack at the slow corner before placement (worst
+       +631 ps, weight bank from ``paddr``), and no input port reaches an
+       output port without a register. This stays open until the layout
+       confirms the figures, because they carry no wires, no clock tree and no
+       reset tree.
    * - layout of the combiner
      - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
        (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
@@ -100,12 +100,15 @@ Weaknesses
 * The solver's column buffers are one module of about 755,000 cells, whose muxes
   took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
   script.
-* The synthesis and layout figures of the register file, the solver and the
-  whole block were measured while the register file still gated APB access with
-  the synchronized reset and passed the ADAPTIVE clear to the solver without a
-  register. The port is now opened by a flop of its own and the solver takes
-  the registered ADAPTIVE bit, and ``make synth`` and the register file's layout
-  have not been run since.
+* The layout figures of the register file and the solver were measured while
+  the register file still gated APB access with the synchronized reset and
+  passed the ADAPTIVE clear to the solver without a register. ``make synth``
+  has been run on the present RTL, but the register file's layout has not.
+* In ``make synth`` the parts whose own RTL did not change in the last merge
+  (every part but the solver, the register file and the top) kept the netlists
+  mapped just before it. The merge changed only the reset synchronizer, the
+  register file, the solver's top and its control, which none of those parts
+  instantiates.
 * Four passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
   multiplier, the covariance MAC and the combiner lane) ran with the
   configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.

@@ -58,8 +58,8 @@ simulation models, or by synthesis and layout where the row says so.
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
-| timing at 360 MHz, slow corner, before placement | no negative slack | +228 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
-| block size before placement | none | 7.4 million cells, 290,288 flops, 33 macros | `make synth` |
+| timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see Synthesis | `make synth` |
+| block size before placement | none | 7.4 million cells, 290,353 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
 | one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the combiner with all 256 tap products and ingest (`random_config`, 6,597 checks each, builds at most 1.1 GB); passed with the earlier flow from earlier netlists for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering (`random_config`) and covariance estimator (`adapt_sinr1`); not run for the solver, see the known issues | `make gate-test` |
 | control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, covariance estimator and ingest; not run for the solver, whose column buffers' netlist was not finished | `make gate-reset` |
@@ -249,20 +249,19 @@ placement; slack of data pins):
 
 | unit | cells | flops | macros | area (um2) | worst setup slack (ps) |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| ingest | 737,373 | 42,454 | 0 | 85,643 | +1,680 |
+| ingest | 736,285 | 42,454 | 0 | 85,560 | +1,681 |
 | pre-steering | 283,511 | 19,463 | 0 | 35,154 | +2,233 |
 | combiner | 4,183,893 | 84,518 | 0 | 461,251 | +1,737 |
-| weight bank | 62,599 | 8,820 | 0 | 8,570 | +228 |
-| covariance estimator | 564,916 | 22,440 | 13 | 84,180 | +1,158 |
-| solver | 1,542,816 | 111,809 | 20 | 188,665 | +463 |
-| register file | 5,105 | 782 | 0 | 725 | +391 |
-| reset synchronizer | 5 | 2 | 0 | 1 | not timed |
-| whole block | 7,380,218 | 290,288 | 33 | 864,189 | +228 |
+| weight bank | 62,599 | 8,820 | 0 | 8,570 | +631 |
+| covariance estimator | 548,961 | 22,440 | 13 | 82,594 | +1,051 |
+| solver | 1,530,751 | 111,873 | 20 | 187,536 | +1,064 |
+| register file | 5,473 | 783 | 0 | 750 | +1,076 |
+| reset synchronizer | 5 | 2 | 0 | 1 | +2,589 |
+| whole block | 7,351,478 | 290,353 | 33 | 861,417 | +631 |
 
-The worst path runs from `penable` through the register file's decode into a
-weight-bank word of the host's shadow write. These paths include the clear of
-ADAPTIVE, which reaches the solver's shadow write enable from the APB decode
-without a register.
+The worst path runs from the APB address (`paddr`) through the register file's
+decode into a weight-bank word of the host's shadow write. The run peaked at
+6.5 GB in OpenSTA, and the solver's column buffers took 65 minutes in ABC.
 
 ## Layout
 
