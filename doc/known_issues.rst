@@ -85,7 +85,10 @@ Missed or unmeasured targets
        has its own ``LANE`` value.
    * - gate-level tests from earlier netlists
      - The combiner with all 256 tap products and ingest pass from netlists of
-       the present RTL. The register file, weight bank, pre-steering and
+       the present RTL, each unit's parts verilated once into shared libraries
+       (peaks: Yosys 1.1 GB, libraries 0.9 GB, testbench 0.5 GB). They ran
+       with the testbench and the rest of the block as they stood before the
+       registered ADAPTIVE clear was merged. The register file, weight bank, pre-steering and
        covariance estimator last passed with the earlier flow, from netlists and
        a testbench of an earlier revision. The RTL of pre-steering, the weight
        bank and the covariance estimator is unchanged since, but that of the
