@@ -73,9 +73,11 @@ Missed or unmeasured targets
        units. The write unit (17,855) has not been laid out for lack of time.
    * - gate-level test of the solver
      - ``make gate-test-ayb_solver`` has not been run. Its column buffers are
-       one module of about 755,000 cells, which the top-level build would
-       flatten, and the covariance estimator's flat build (564,916 cells)
-       already peaked at 9.5 GB, above the 7 GB cap (``GATE_MEMORY_GB``). The
+       one module of 425,156 cells after their rework (754,897 before), which
+       the top-level build flattens, and the covariance estimator's flat build
+       (564,916 cells) peaked at 9.5 GB with the earlier flow, above the 7 GB
+       cap (``GATE_MEMORY_GB``). Whether the reworked unit fits was not tried.
+       The gate-level runs below used the earlier column buffers in RTL. The
        parts of the solver run one at a time (``make gate-test-solver-parts``).
        The lane (all eight lanes from one netlist library) and the write unit
        pass ``adapt_sinr1`` (9,534 checks each, builds at most 1.1 GB). The
@@ -100,18 +102,25 @@ Weaknesses
 * The combiner alone is about 4.2 million cells before placement (3.9 million of
   them in its 256 tap products), so the block is laid out unit by unit, and most
   units only at a reduced size.
-* The solver's column buffers are one module of about 755,000 cells, whose muxes
-  took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
-  script.
+* The solver's column buffers are one module of 425,156 cells (``make synth
+  SYNTH_TOP=ayb_solver_colbuf``), most of them in the 64:1 operand muxes that
+  each of the eight lanes needs for its matrix updates and back substitution.
+  That misses the aim of a third of the earlier 754,897 cells, because the
+  schedule needs four 64:1 operand choices per lane.
+* The whole-block figures of ``make synth`` in the README were measured with the
+  earlier column buffers (754,897 cells, mapped by ABC's speed script in 65
+  minutes). ``make synth`` has not been run on the reworked column buffers, so
+  the solver and whole-block rows count the earlier design. All other parts
+  were mapped from their present RTL.
 * The layout figures of the register file and the solver were measured while
   the register file still gated APB access with the synchronized reset and
-  passed the ADAPTIVE clear to the solver without a register. ``make synth``
-  has been run on the present RTL, but the register file's layout has not.
-* In ``make synth`` the parts whose own RTL did not change in the last merge
-  (every part but the solver, the register file and the top) kept the netlists
-  mapped just before it. The merge changed only the reset synchronizer, the
-  register file, the solver's top and its control, which none of those parts
-  instantiates.
+  passed the ADAPTIVE clear to the solver without a register. The register
+  file's layout has not been run since.
+* In that ``make synth`` run, the parts whose own RTL did not change in the
+  merge of the registered ADAPTIVE clear (every part but the solver, the
+  register file and the top) kept the netlists mapped just before it. That
+  merge changed only the reset synchronizer, the register file, the solver's
+  top and its control, which none of those parts instantiates.
 * Four passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest calibration
   multiplier, the covariance MAC and the combiner lane) ran with the
   configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.

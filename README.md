@@ -220,8 +220,7 @@ parts, each in its own flow run with the parts below it as black boxes:
   instances) and lane `ayb_cmb_lane` (4), the ingest calibration
   `ayb_ingest_cal` (32) and alignment line `ayb_ingest_align` (16), the
   covariance MAC `ayb_cov_mac` (33) and the solver lane `ayb_solver_lane` (8),
-- the solver's column buffers `ayb_solver_colbuf`, mapped by the flow's speed
-  script because the area script took ABC past 8 GB on their muxes,
+- the solver's column buffers `ayb_solver_colbuf`,
 - every unit and the top around them, with those modules, or the units, as
   black boxes.
 
@@ -236,13 +235,19 @@ MAC and solver lane) are the exceptions. Their flat copies (about 5.6 million
 cells together) do not fit the timer's 7 GB beside the rest of the block, so
 each is timed alone and enters the block as a timing model that OpenSTA writes
 from its netlist. Its register-to-register slack comes from its own run, and its
-counts, macros included, are multiplied by its instances. `make synth` fails on a missing netlist or report, a parse
-error, a black box, or a path from an input port to an output port without a
-register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
+counts, macros included, are multiplied by its instances. `make synth` fails on
+a missing netlist or report, a parse error, a black box, or a path from an input
+port to an output port without a register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
 
 The reset synchronizer's output drives only reset pins, some 63,000 of them on
 one unbuffered net, and those wait for the buffered reset tree of a layout. Its
 other paths are timed like any other.
+
+The column buffers are mostly the eight lanes' 64:1 operand muxes. `make synth
+SYNTH_TOP=ayb_solver_colbuf` maps them to 425,156 cells (31,396 flops,
+50,952 um2, +1,133 ps of setup slack), with ABC's area script at a peak of 4.4 GB.
+The table below predates that revision of the column buffers, which were then
+754,897 cells, so its solver and whole-block rows count the earlier design.
 
 Figures of the whole block from `make synth` (slow corner, 2,778 ps, before
 placement; slack of data pins):
