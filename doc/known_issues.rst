@@ -126,9 +126,9 @@ Weaknesses
   configuration as it stood before hold repair moved to ``syn/pnr_hold.tcl``.
   They have not been run again with the present configuration.
 * ``make gate-reset`` ran from netlists of the present RTL for the top and every
-  unit but the solver. The solver's run needs the netlist of its column buffers,
-  whose synthesis had not finished, so the solver was last checked from netlists
-  of an earlier revision, and its RTL has changed since. The combiner's tap
+  unit but the solver. The netlist of the solver's column buffers was finished
+  too late for that run, and their RTL has changed since, so the solver was last
+  checked from netlists of an earlier revision. The combiner's tap
   products stay RTL in this check.
 * The passing layout of the reduced combiner lane resumed at clock tree synthesis
   from the placement of its first attempt, after the hold repair margin was
