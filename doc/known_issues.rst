@@ -79,10 +79,10 @@ Missed or unmeasured targets
        cap (``GATE_MEMORY_GB``). Whether the reworked unit fits was not tried.
        The gate-level runs below used the earlier column buffers in RTL. The
        parts of the solver run one at a time (``make gate-test-solver-parts``).
-       The lane (all eight lanes from one netlist library) and the write unit
-       pass ``adapt_sinr1`` (9,534 checks each, builds at most 1.1 GB). The
-       run of the Gram unit was stopped in its C++ compile to free the cores
-       for synthesis. The load and back-substitution units, the configuration
+       The lane (all eight lanes from one netlist library), the pivot unit and
+       the write unit pass ``adapt_sinr1`` (9,534 checks each). The run of the
+       Gram unit was stopped in its C++ compile to free the cores for
+       synthesis. The load and back-substitution units, the configuration
        store, the column buffers and the control have not been run. The sequencer is left out of that list, because each lane's copy
        has its own ``LANE`` value.
    * - gate-level tests from earlier netlists
