@@ -88,8 +88,9 @@ Missed or unmeasured targets
    * - gate-level tests from earlier netlists
      - The combiner with all 256 tap products and ingest pass from netlists of
        the present RTL, each unit's parts verilated once into shared libraries
-       (peaks: Yosys 1.1 GB, libraries 0.9 GB, testbench 0.5 GB). They ran
-       with the testbench and the rest of the block as they stood before the
+       (peaks: Yosys 1.1 GB, libraries 0.9 GB, testbench 0.5 GB). The
+       combiner ran again with the present testbench and RTL. Ingest ran with
+       the testbench and the rest of the block as they stood before the
        registered ADAPTIVE clear was merged. The register file, weight bank, pre-steering and
        covariance estimator last passed with the earlier flow, from netlists and
        a testbench of an earlier revision. The RTL of pre-steering, the weight
