@@ -58,11 +58,11 @@ simulation models, or by synthesis and layout where the row says so.
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
-| timing at 360 MHz, slow corner, before placement | no negative slack | +228 ps for the whole block (weight bank, from `penable`); every unit positive, see Synthesis | `make synth` |
-| block size before placement | none | 7.4 million cells, 290,288 flops, 33 macros | `make synth` |
+| timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see Synthesis | `make synth` |
+| block size before placement | none | 7.4 million cells, 290,353 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
-| one top-level test with a unit's netlist in place of its RTL | passes | passes for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering and combiner with RTL tap products (`random_config`) and covariance estimator (`adapt_sinr1`); not run for ingest and the solver, whose builds do not fit in memory | `make gate-test` |
-| control outputs after reset from unknown state, gate level | known in every cycle | known in all 74 checked cycles of every run: register file and weight bank from netlists of the present RTL, top, ingest, pre-steering, combiner with RTL tap products, covariance estimator and solver from earlier netlists (the solver's and the top's RTL has changed since) | `make gate-reset` |
+| one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the combiner with all 256 tap products and ingest (`random_config`, 6,597 checks each) and for the solver's lane, pivot and write units one at a time (`adapt_sinr1`, 9,534 checks each), every build at most 1.3 GB; passed with the earlier flow from earlier netlists for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering (`random_config`) and covariance estimator (`adapt_sinr1`); not run for the whole solver, see the known issues | `make gate-test` |
+| control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, covariance estimator and ingest; not run for the solver, whose netlists were finished too late and whose column buffers have changed since | `make gate-reset` |
 
 ### Place and route
 
@@ -168,7 +168,11 @@ make lint test elab coverage formal mutants-ci
   on both beams, outside CI. The combiner's tap products stay RTL.
 - `make gate-test`: after `make synth`, each unit's netlist in turn inside the
   top-level testbench with the rest in RTL, running one top-level test with the
-  model's checks (`gate-test-<unit>` for one), outside CI.
+  model's checks (`gate-test-<unit>` for one), outside CI. A repeated part (tap
+  product, combiner lane, ingest calibration and alignment line, covariance MAC,
+  solver lane) is verilated once into a library that all its instances share.
+  `make gate-test-solver-parts` runs the solver's parts one at a time with the
+  rest of the solver in RTL.
 - `make pnr`: place and route of one module through the OpenROAD flow, with
   timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
 
@@ -212,28 +216,32 @@ whole block would map each repeated module once per instance, and a flat run of
 the whole block does not fit this machine. The block is therefore synthesized in
 parts, each in its own flow run with the parts below it as black boxes:
 
-- each unit whole (ingest, pre-steering, weight bank, covariance estimator,
-  solver, register file),
-- the combiner's tap product `ayb_cmb_prod`, mapped once for its 256 instances,
-- the combiner lane `ayb_cmb_lane` around its products, mapped once for its four
-  instances,
+- each repeated module once: the combiner's tap product `ayb_cmb_prod` (256
+  instances) and lane `ayb_cmb_lane` (4), the ingest calibration
+  `ayb_ingest_cal` (32) and alignment line `ayb_ingest_align` (16), the
+  covariance MAC `ayb_cov_mac` (33) and the solver lane `ayb_solver_lane` (8),
 - the solver's column buffers `ayb_solver_colbuf`,
-- the combiner, the solver and the top themselves, with their lanes, column
-  buffers or units as black boxes.
+- every unit and the top around them, with those modules, or the units, as
+  black boxes.
+
+The netlist of a repeated module keeps its name, and `syn/config.mk` gives each
+part the parameters with which its parent instantiates it (the solver lane's
+13-bit tags). Layout runs (`make pnr`) do not use these black boxes.
 
 `syn/stitch.sh` joins the netlists into one hierarchical netlist of `ayb_top`,
-which OpenSTA times as a whole, so the paths between units are timed too. The tap
-product is the one exception. Its 256 flat copies (about 3.9 million cells) do not
-fit the timer's memory beside the rest of the block, so it is timed alone and
-enters the block as a timing model that OpenSTA writes from its netlist. Its
-register-to-register slack comes from its own run, and its counts are multiplied
-by its instances. `make synth` fails on a missing netlist or report, a parse
-error, a black box, or a path from an input port to an output port without a
-register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
+which OpenSTA times as a whole, so the paths between units are timed too. The
+repeated parts (tap product, ingest calibration and alignment line, covariance
+MAC and solver lane) are the exceptions. Their flat copies (about 5.6 million
+cells together) do not fit the timer's 7 GB beside the rest of the block, so
+each is timed alone and enters the block as a timing model that OpenSTA writes
+from its netlist. Its register-to-register slack comes from its own run, and its
+counts, macros included, are multiplied by its instances. `make synth` fails on
+a missing netlist or report, a parse error, a black box, or a path from an input
+port to an output port without a register. `SYNTH_TOP=ayb_<unit>` runs the same flow for one unit.
 
-Paths that start at the reset synchronizer are not timed before placement. Its
-output drives some 63,000 reset pins on one unbuffered net, and the register file
-also uses it as data, so those paths wait for the buffered reset tree of a layout.
+The reset synchronizer's output drives only reset pins, some 63,000 of them on
+one unbuffered net, and those wait for the buffered reset tree of a layout. Its
+other paths are timed like any other.
 
 The column buffers are mostly the eight lanes' 64:1 operand muxes. `make synth
 SYNTH_TOP=ayb_solver_colbuf` maps them to 425,156 cells (31,396 flops,
@@ -246,20 +254,19 @@ placement; slack of data pins):
 
 | unit | cells | flops | macros | area (um2) | worst setup slack (ps) |
 | --- | ---: | ---: | ---: | ---: | ---: |
-| ingest | 737,373 | 42,454 | 0 | 85,643 | +1,680 |
+| ingest | 736,285 | 42,454 | 0 | 85,560 | +1,681 |
 | pre-steering | 283,511 | 19,463 | 0 | 35,154 | +2,233 |
 | combiner | 4,183,893 | 84,518 | 0 | 461,251 | +1,737 |
-| weight bank | 62,599 | 8,820 | 0 | 8,570 | +228 |
-| covariance estimator | 564,916 | 22,440 | 13 | 84,180 | +1,158 |
-| solver | 1,542,816 | 111,809 | 20 | 188,665 | +463 |
-| register file | 5,105 | 782 | 0 | 725 | +391 |
-| reset synchronizer | 5 | 2 | 0 | 1 | not timed |
-| whole block | 7,380,218 | 290,288 | 33 | 864,189 | +228 |
+| weight bank | 62,599 | 8,820 | 0 | 8,570 | +631 |
+| covariance estimator | 548,961 | 22,440 | 13 | 82,594 | +1,051 |
+| solver | 1,530,751 | 111,873 | 20 | 187,536 | +1,064 |
+| register file | 5,473 | 783 | 0 | 750 | +1,076 |
+| reset synchronizer | 5 | 2 | 0 | 1 | +2,589 |
+| whole block | 7,351,478 | 290,353 | 33 | 861,417 | +631 |
 
-The worst path runs from `penable` through the register file's decode into a
-weight-bank word of the host's shadow write. These paths include the clear of
-ADAPTIVE, which reaches the solver's shadow write enable from the APB decode
-without a register.
+The worst path runs from the APB address (`paddr`) through the register file's
+decode into a weight-bank word of the host's shadow write. The run peaked at
+6.5 GB in OpenSTA, and the solver's column buffers took 65 minutes in ABC.
 
 ## Layout
 
