@@ -1369,35 +1369,40 @@ Gate-level tests
 ----------------
 
 The whole block is 7.4 million cells after synthesis, far more than the
-simulator can hold, so we test the netlist one unit at a time. ``make
-gate-test-<unit>`` puts the synthesized netlist of one unit into the top-level
-testbench, with the rest of the block in RTL, and runs one test with the same
-checks as ``make test-top``. ``make gate-test`` does every unit. The targets run
-outside CI, after ``make synth`` (or ``make synth SYNTH_TOP=<unit>``) has written
-the netlists.
+simulator can hold as one flat netlist, so we test the netlist one unit at a
+time. ``make gate-test-<unit>`` puts the synthesized netlist of one unit into the
+top-level testbench, with the rest of the block in RTL, and runs one test with
+the same checks as ``make test-top``. ``make gate-test`` does every unit, and
+``make gate-test-solver-parts`` runs the solver's parts one at a time with the
+rest of the solver in RTL. The targets run outside CI, after ``make synth`` has
+written the netlists.
 
 Each build goes through these steps in its own folder ``$(BUILD)/gate/<unit>``:
 
-* ``syn/stitch.sh`` joins the netlists of the unit's parts. The combiner takes
-  its own netlist and the lane netlist (``ayb_cmb_lane``), with its 256 tap
-  products (``ayb_cmb_prod``) in RTL, because 256 product netlists (3.9 million
-  cells) do not fit. The solver takes its own netlist and that of its column
-  buffers.
+* ``syn/stitch.sh`` joins the netlists of the unit's parts. A module that is
+  repeated in the unit (the tap product and the combiner lane, the ingest
+  calibration and alignment line, the covariance MAC, the solver lane) has one
+  netlist of its own.
 * Yosys reads the ASAP7 Liberty files (RVT, typical corner), replaces every
-  cell by the function that its Liberty model gives, and flattens the unit. The
-  RAM macros are the behavioural models in ``dv/gate``, which use the RTL's own
-  RAM models.
-* Verilator builds the testbench from that netlist, the RTL of the other units
-  and the checkers, under a memory cap (``GATE_MEMORY_GB``, 10 GB) and a time
-  limit of 45 minutes.
+  cell by the function that its Liberty model gives, and flattens each module
+  but keeps the repeated ones as modules. The RAM macros are the behavioural
+  models in ``dv/gate``, which use the RTL's own RAM models.
+* Verilator compiles each repeated module once into a library, bottom up, and
+  the unit's instances call that one model. Verilator expands every instance of
+  a module that it compiles itself, and one combiner lane with its 64 tap
+  products ran past 7 GB that way. The build fails if a repeated module is also
+  compiled into the testbench.
+* Verilator builds the testbench from the unit's netlist, the libraries, the RTL
+  of the other units and the checkers, under a memory cap (``GATE_MEMORY_GB``,
+  7 GB) and a time limit of 45 minutes.
 * ``dv/tb/run_tests.py`` runs the unit's test and checks its log with the
   model.
 
 A target fails on a missing netlist, a Yosys or Verilator error, a build past
 its memory cap or time limit, a simulation error or time-out (2 hours) and any
-model mismatch. ``build.time`` and ``flatten.time`` in the unit's folder hold the
-time and peak memory of the two build steps. The builds of ingest and the solver
-do not fit the shared build machine, as the *Known issues* list records.
+model mismatch. The ``.time`` files in the unit's folder hold the time and peak
+memory of every build step. What ran, and from which RTL, is listed in the
+README and the *Known issues* list.
 
 We do not use the platform's Verilog cell models in Verilator. Their flops are
 built from user-defined primitives, and in Verilator 5.052 a primitive's output
