@@ -22,15 +22,15 @@ Missed or unmeasured targets
      - reason
    * - full-size synthesis
      - ``make synth`` synthesizes the whole block in parts and times the stitched
-       netlist (7.4 million cells, 290,288 flops, 33 macros). The tap product of
-       the combiner enters that run as a timing model, because its 256 flat copies
-       do not fit the timer's memory beside the rest. Paths from the reset
-       synchronizer are not timed before placement, because its net is unbuffered
-       until layout. Every unit has positive setup slack at the slow corner before
-       placement (worst +228 ps, weight bank from ``penable``), and no input port
-       reaches an output port without a register. This stays open until the
-       layout confirms the figures, because they carry no wires, no clock tree and
-       no reset tree.
+       netlist (7.35 million cells, 290,353 flops, 33 macros). The repeated
+       parts (tap product, ingest calibration and alignment line, covariance
+       MAC, solver lane) enter that run as timing models, because their flat
+       copies do not fit the timer's 7 GB beside the rest. Every unit has
+       positive setup slack at the slow corner before placement (worst
+       +631 ps, weight bank from ``paddr``), and no input port reaches an
+       output port without a register. This stays open until the layout
+       confirms the figures, because they carry no wires, no clock tree and no
+       reset tree.
    * - layout of the combiner
      - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
        (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
@@ -76,18 +76,31 @@ Missed or unmeasured targets
        root (40,962) and back-substitution (40,726) units are over the
        40,000-cell limit and have not been laid out. The column buffers
        (425,156 cells) and the write unit (17,855) have not been laid out.
-   * - gate-level tests of ingest and the solver
-     - ``make gate-test-ayb_ingest`` and ``make gate-test-ayb_solver`` have not
-       passed, because their builds do not fit the shared 24 GB machine. The
-       covariance estimator (564,916 cells) was the largest unit that ran, and
-       its Verilator build peaked at 9.5 GB. For ingest (737,373 cells) the Yosys
-       flattening step took 7.7 GB, and Verilator ran out of memory at the
-       10 GB cap (``GATE_MEMORY_GB``) after 82 seconds. The solver, whose
-       column buffers alone are 754,897 cells, has not been built. The other five
-       units pass their gate-level tests. The register file and the weight bank
-       ran from netlists of the present RTL. Pre-steering, the combiner and the
-       covariance estimator ran from netlists and with a testbench of an earlier
-       revision, in which the RTL of those three units was the same as now.
+   * - gate-level test of the solver
+     - ``make gate-test-ayb_solver`` has not been run. Its column buffers are
+       one module of 425,156 cells after their rework (754,897 before), which
+       the top-level build flattens, and the covariance estimator's flat build
+       (564,916 cells) peaked at 9.5 GB with the earlier flow, above the 7 GB
+       cap (``GATE_MEMORY_GB``). Whether the reworked unit fits was not tried.
+       The gate-level runs below used the earlier column buffers in RTL. The
+       parts of the solver run one at a time (``make gate-test-solver-parts``).
+       The lane (all eight lanes from one netlist library), the pivot unit and
+       the write unit pass ``adapt_sinr1`` (9,534 checks each). The run of the
+       Gram unit was stopped in its C++ compile to free the cores for
+       synthesis. The load and back-substitution units, the configuration
+       store, the column buffers and the control have not been run. The sequencer is left out of that list, because each lane's copy
+       has its own ``LANE`` value.
+   * - gate-level tests from earlier netlists
+     - The combiner with all 256 tap products and ingest pass from netlists of
+       the present RTL, each unit's parts verilated once into shared libraries
+       (peaks: Yosys 1.1 GB, libraries 0.9 GB, testbench 0.5 GB). The
+       combiner ran again with the present testbench and RTL. Ingest ran with
+       the testbench and the rest of the block as they stood before the
+       registered ADAPTIVE clear was merged. The register file, weight bank, pre-steering and
+       covariance estimator last passed with the earlier flow, from netlists and
+       a testbench of an earlier revision. The RTL of pre-steering, the weight
+       bank and the covariance estimator is unchanged since, but that of the
+       register file has changed.
 
 Weaknesses
 ----------
@@ -95,18 +108,24 @@ Weaknesses
 * The combiner alone is about 4.2 million cells before placement (3.9 million of
   them in its 256 tap products), so the block is laid out unit by unit, and most
   units only at a reduced size.
-* The solver's column buffers are one module of about 755,000 cells, whose muxes
-  took ABC's area script past 8 GB. That part alone is mapped by the flow's speed
-  script.
-* The synthesis and layout figures of the register file, the solver and the
-  whole block were measured while the register file still gated APB access with
-  the synchronized reset and passed the ADAPTIVE clear to the solver without a
-  register. The port is now opened by a flop of its own and the solver takes
-  the registered ADAPTIVE bit, and ``make synth`` has not been run since. The
-  layouts of the register file and the solver control have, and pass.
-* ``syn/timing.tcl`` still excludes every path from the reset synchronizer. Its
-  output now drives reset pins only, which that script excludes anyway, so the
-  exclusion hides no data path but is no longer needed.
+* The solver's column buffers are one module of 425,156 cells (``make synth
+  SYNTH_TOP=ayb_solver_colbuf``), most of them in the 64:1 operand muxes that
+  each of the eight lanes needs for its matrix updates and back substitution.
+  That misses the aim of a third of the earlier 754,897 cells, because the
+  schedule needs four 64:1 operand choices per lane.
+* The whole-block figures of ``make synth`` in the README were measured with the
+  earlier column buffers (754,897 cells, mapped by ABC's speed script in 65
+  minutes). ``make synth`` has not been run on the reworked column buffers, so
+  the solver and whole-block rows count the earlier design. All other parts
+  were mapped from their present RTL.
+* The layouts of the register file and the solver control were run again on the
+  RTL with the registered ADAPTIVE clear and the APB port opening from a flop,
+  and pass. No other laid-out part instantiates the RTL that changed.
+* In that ``make synth`` run, the parts whose own RTL did not change in the
+  merge of the registered ADAPTIVE clear (every part but the solver, the
+  register file and the top) kept the netlists mapped just before it. That
+  merge changed only the reset synchronizer, the register file, the solver's
+  top and its control, which none of those parts instantiates.
 * Five passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
   line, the combiner lane, the weight bank at ``NUM_DOF=8`` and the covariance
   MAC) ran before the port delays took the reference pin, three of them also
@@ -118,9 +137,11 @@ Weaknesses
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
   alone does not show the insertion delay that the block's own tree will have.
-* ``make gate-reset`` last ran on the present RTL for the register file and the
-  weight bank. Its runs of the solver and the top used netlists of an earlier
-  revision, and the RTL of both has changed since.
+* ``make gate-reset`` ran from netlists of the present RTL for the top and every
+  unit but the solver. The netlist of the solver's column buffers was finished
+  too late for that run, and their RTL has changed since, so the solver was last
+  checked from netlists of an earlier revision. The combiner's tap
+  products stay RTL in this check.
 * The passing layout of the reduced combiner lane resumed at clock tree synthesis
   from the placement of its first attempt, after the hold repair margin was
   changed, and it used the configuration as it stood then. A clean rerun with
@@ -130,8 +151,7 @@ Weaknesses
   file and its branch is excluded from coverage with this reason.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
   ``round_floor``, whose patterns are fixed, and the tests of meeting points
-  (``meet_reset_hold``, the ``adapt_meet_*`` and the ``adapt_clear_*`` tests)
-  on one. Wider seed
+  (``meet_reset_hold`` and the ``adapt_meet_*`` tests) on one. Wider seed
   coverage comes only from ``make test-soak``, which is run by hand outside CI.
 * For a clear of ADAPTIVE before a beam's last shadow write, the adaptive
   checker takes the order of the bank writes (the 64 weights, then the scale

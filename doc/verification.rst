@@ -553,6 +553,16 @@ because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
        armed index
    * - ``adapt_partial_update``
      - partial update after a commit keeps the other committed fields
+   * - ``adapt_dead_first``
+     - as ``adapt_dead`` with element 0 dead, so the zero pivot is index 0
+   * - ``adapt_dead_last``
+     - as ``adapt_dead`` with element 15 dead and K = 4 and 1, so the zero pivot
+       is index 60, in the last group of eight rows
+   * - ``adapt_beam1_fault``
+     - beam 1's second constraint column written as zeros, so beam 1 alone falls
+       back with a Gram pivot fault while beam 0 solves the same window; then
+       K = 2 and 1 committed on both beams and solved; then beam 1 alone with
+       the zero column again
 
 Register, interrupt and reset tests
 -----------------------------------
@@ -824,7 +834,7 @@ stimulus only. The streaming tests are checked by the streaming model and the
        after it and nine cycles before it, one SINGLE window each. The shadow is
        read back after each clear
    * - ``adapt_clear_alone``
-     - 1
+     - 1, 2
      - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
        the beam's own last shadow write, one SINGLE window each. Beam 0 solving
        alone with a swap offset of 0, so its late swap is due on the beat of that
@@ -832,11 +842,22 @@ stimulus only. The streaming tests are checked by the streaming model and the
        after its last write. After each solve the shadow, the live bank,
        BEAM_STATUS and INT_STATUS are read back
    * - ``adapt_clear_both``
-     - 1
+     - 1, 2
      - the same with both beams taking part. Beam 0 is cleared around its own
        last write (13,165 clocks) with a swap offset of 0, and beam 1 around the
        last write of the solve (13,231 clocks) with both swap samples' beats
        four cycles after it. The other beam's swap is collected each time
+   * - ``adapt_clear_swap``
+     - 1, 2
+     - ADAPTIVE cleared one cycle before, in and one cycle after the cycle of
+       the beat that carries the beam's automatic swap sample, one SINGLE
+       window each. The swap sample's beat comes six cycles after the last
+       shadow write, so only the swap is pending. Beam 0 solving alone with an
+       even swap sample and beam 1 alone with an odd one, then both beams with
+       both swaps due on one beat, beam 0 cleared with an odd sample and beam 1
+       with an even one. After each clear INT_STATUS, BEAM_STATUS, the live
+       bank and the shadow are read back, and the other beam's swap is
+       collected
    * - ``adapt_meet_write``
      - 1
      - both beams adaptive, beam 1 made manual 16 cycles before the last shadow
@@ -1028,10 +1049,11 @@ APB port opens one cycle after the block leaves reset, while lane beats are
 still taken from the first cycle. The models and the checkers follow both (see
 *APB timing*, the checker table and the model additions of *Requests that
 meet*). The register checkers bound to ``ayb_regs`` and their formal mirrors
-expect no host port selected and no PREADY before the second and third cycle
-out of reset, and a local access that starts in the first cycle to complete in
-the third. ``adapt_meet_last`` now also reads the shadow back, and
-``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were added.
+expect no host port selected in the first cycle out of reset, no PREADY and no
+new setting in the first two, and a local access that starts in the first
+cycle to complete in the third. ``adapt_meet_last`` now also reads the shadow
+back, and ``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were
+added.
 
 On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
 misses: after a clear one cycle before the last write, weight 63 of the shadow
@@ -1084,7 +1106,77 @@ minutes on the shared machine.
        COUNTER_LO read three and a CFG_C read 258, still bounded by the clear of
        the constraint RAMs (``meet_reset_hold``)
 
-The clear tests run on seed 1 only, like the other tests of meeting points.
+The clear tests were added on seed 2 as well after that run, because a seed
+changes their scenario data, and both seed 2 runs pass.
+After a later clean-up of the adaptive checker that changed none of its rules,
+the 47 adaptive logs of that run were checked again and all pass. After the
+register mirror gained its check of the second cycle out of reset, 16 runs were
+repeated with ``dv/tb/run_tests.py`` (``reset_first`` and ``reset_alone`` and
+``reset_traffic`` on both seeds, ``reset_solve``, ``reset_solve_both``,
+``reset_solve_beam1``, ``meet_reset_hold``, ``regs_basic``, ``regs_strobe``,
+``adapt_reset``, ``adapt_clear_alone``, ``adapt_clear_both`` and
+``adapt_meet_last`` on seed 1), and all pass.
+
+Clear of ADAPTIVE at an automatic swap beat
+-------------------------------------------
+
+A clear of ADAPTIVE now discards an automatic swap whose swap sample's beat is
+on the lane ports in the cycle of the clear or later, and a swap whose beat came
+earlier has been made. ``adapt_clear_swap`` drives that meeting (see the test
+table of *Requests that meet*). The testbench places the clear from the
+window-end beat, the swap offset and the rule of *Automatic swaps*, because its
+streams have no gaps. The adaptive checker needed no new rule. It applies the
+access of a cycle before the beat of that cycle, so a clear in the cycle of the
+swap beat drops the pending swap, and it expects BEAMb_DISCARD only when a swap
+or a result was dropped.
+
+To see that the run tells the outcomes apart, we checked the seed 1 log again
+with two altered copies of the checker, kept outside the repository. A copy
+that lets a clear leave the pending swap in place reported 1,412 misses, and
+one that lets the swap beat win over a clear in its own cycle reported 1,204.
+The first of these is at the clear in the cycle of the beat, where that copy
+expects a swap that the design does not make, and most of the rest follow from
+the live bank that it then gets wrong.
+
+We ran ``make test-top TB_JOBS=2 TB_PAR=2`` with ``adapt_clear_swap`` on seeds
+1 and 2, and then with ``adapt_clear_alone``, ``adapt_clear_both`` and
+``adapt_meet_last`` on seed 1, on the RTL of this branch. The other entries
+were not rerun, because only the test list, the new test and the checker's
+list of scenarios changed.
+
+No test drives a clear in a cycle without a beat, with the swap sample's beat
+after the gap, or a clear meeting a late automatic swap other than at the last
+shadow write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - ``adapt_clear_swap`` passes on both seeds with 5,390 checks each and
+       no KNOWN check. Each run is 366,611 cycles and took about a minute of
+       simulation on the shared machine. ``adapt_clear_alone``,
+       ``adapt_clear_both`` and ``adapt_meet_last`` pass with 2,399, 3,399 and
+       1,460 checks
+   * - clear one cycle before or in the swap beat
+     - BEAMb_DISCARD set, no BEAMb_SWAP of that beam, LIVE unchanged in
+       BEAM_STATUS, the old live bank in LIVE_W, LIVE_SCALE and LIVE_TTD, the
+       whole result in the shadow, and every ``tuser`` bank bit of the beam
+       unchanged past the swap sample. Beam 0 and beam 1, alone and with both
+       beams taking part, even and odd swap samples
+   * - clear one cycle after the swap beat
+     - the swap made on its sample (lane 1 for an odd one), BEAMb_SWAP set with
+       LATE and DISCARD clear, LIVE flipped and the old live set in the shadow
+   * - the other beam
+     - with both beams taking part, the beam that stays swaps on the same beat
+       in all six rounds, at 13,237 clocks after the window end
+   * - solve
+     - SOLVE_CYCLES reads 13,165, 13,167 and 13,231 in every round, so a
+       clear after the last shadow write does not change it. Every output
+       sample of both beams matches the model (549,706 of beam 0 and 368,619
+       of beam 1 on seed 1)
 
 Covariance estimator unit test
 ------------------------------
@@ -1135,39 +1227,182 @@ whose read-out completed.
      - last write-back 140 to 141 cycles after the window-end beat in all 12,
        against 144
 
+Solver unit test
+----------------
+
+``make test-solver`` builds ``ayb_solver`` with its testbench (``dv/unit/solver``)
+once and runs it twice. The first run holds the cases listed in *Weight solver*
+(section Verification). The second (``run_solver.py --set corner``) holds
+covariances and constraints that are built to fail at a chosen index or in one
+beam's own solve, with clean solves of smaller K or of one beam alone after
+several of them. It starts from random power-up state
+(``+verilator+rand+reset+2`` with seed 3), and the cases run back to back, so
+every case also starts from the state that the case before it left.
+
+Every solve of both runs is checked against the bit-accurate model: the status
+word, the 64 weights and the exponent of each beam, the fallback to the committed
+quiescent set, and SOLVE_CYCLES against the specified value of the beams taking
+part, less the 12 clocks by which the testbench hands over earlier, plus the held
+cycles. A beam that solves is also checked against SciPy and against its
+constraints. Each corner case further checks that the model still gives the pivot
+index and beam causes that the case was built for, so that a change of the model
+or of the generator cannot turn a fault case into a clean one unnoticed.
+
+The diagonal update and the right-hand-side row of index p belong to lane p mod 8,
+so rows 7, 15, ..., 63 are the last lane's, and row 63 is also the last sweep.
+The matrices are built in three ways:
+
+* a dead tap, whose snapshot column is zero, gives an exactly zero pivot at its
+  index with zero loading, and every update of that row is zero;
+* a cleared diagonal entry with the row kept gives a negative pivot at that
+  index, reached only through the updates of the earlier sweeps;
+* a growth block on rows 0..31 (L' D L'^H with -8 below the diagonal of L' and D
+  = 2^20) factors exactly, but a constraint on those rows overflows its own
+  substitution. The other rows hold a window covariance and do not couple to the
+  block, so a beam whose constraints lie on rows 32..63 solves normally.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - case
+     - settings
+     - built for
+   * - K 4 on both beams, then K 2 on beam 0 and K 1 on beam 1
+     - LOADING 2^20
+     - clean solves, stale columns k >= K left in the store
+   * - dead tap 0
+     - zero loading
+     - shared fault, pivot 0
+   * - dead tap 63, random holds on beam 1
+     - zero loading
+     - shared fault, pivot 63
+   * - K 4 on both beams after the fault at 63
+     - new constraints on both beams
+     - clean solve
+   * - dead tap 31
+     - zero loading
+     - shared fault, pivot 31
+   * - cleared diagonal 31
+     - LOADING 2^10
+     - shared fault, pivot 31
+   * - cleared diagonal 63
+     - zero loading
+     - shared fault, pivot 63
+   * - cleared diagonals 39 and 63
+     - LOADING 2^8
+     - shared fault, pivot 39
+   * - dead tap 63, beam 1 alone
+     - zero loading
+     - cause 1 on beam 1, 0 on beam 0
+   * - dead tap 7, beam 0 alone
+     - zero loading
+     - cause 1 on beam 0, 0 on beam 1
+   * - growth block, beam 0 K = 1 on row 31
+     - beam 1 K = 2 on rows 32..63
+     - non-finite back substitution, cause 3 on beam 0 only
+   * - growth block, beam 1 K = 2 on rows 30 and 31, random holds on beam 1
+     - beam 0 K = 3 on rows 32..63
+     - cause 3 on beam 1 only
+   * - growth block, beam 1 K = 2 with a column on row 0
+     - beam 0 as before
+     - overflow of beam 1's Gram sums, cause 2 on beam 1 only
+   * - K 1 on beam 1 after its overflow
+     - window covariance
+     - clean solve
+   * - beam 1 K = 3 with column 1 zero, beam 0 K = 4
+     - LOADING 2^20
+     - cause 2 on beam 1 only, Gram pivot 1
+   * - beam 0 K = 4 with column 3 zero, beam 1 K = 4
+     - LOADING 2^20
+     - cause 2 on beam 0 only, Gram pivot 3
+   * - abort 12,990 clocks after the hand-over, in the bank writes, then K 1 on
+       both beams
+     - LOADING 2^20
+     - no write after the abort, then a clean solve
+   * - reset 10,000 clocks after the hand-over, in the last sweeps, then K 2 and 3
+     - configuration written again after the reset
+     - solver idle after the reset, then a clean solve
+   * - growth block with beam 0 alone (K = 2 on rows 29 and 31), then beam 1
+       alone
+     - window covariance for the second
+     - cause 3 on beam 0, then a clean solve of beam 1
+   * - growth block with beam 1 alone (K = 1 on row 31), then beam 0 alone
+     - random holds on beam 1 in the first
+     - cause 3 on beam 1, then a clean solve of beam 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result (``make test-solver``)
+   * - checks
+     - 193 and 280 pass in the two runs, none fail
+   * - SOLVE_CYCLES in the corner run
+     - 13,153 with beam 0 alone, 13,155 with beam 1 alone, 13,219 with both,
+       13,171 with beam 1 alone and 16 held cycles and 13,237 with both and 18
+       held cycles, each equal to its expected value
+
+At the top level, ``adapt_dead_first``, ``adapt_dead_last`` and
+``adapt_beam1_fault`` (see *Adaptive tests*) take the same faults through the
+estimator and the register file. We ran them with ``dv/tb/run_tests.py`` and two
+jobs on seeds 1 and 2, and all 6 runs pass. The model and the design agree on a
+shared fault at pivot 0 with element 0 dead and at pivot 60 with element 15 dead,
+on cause 2 for beam 1 alone while beam 0 solves, and on SOLVE_CYCLES of 13,231
+with both beams and 13,167 with beam 1 alone.
+
+We ran ``make test-solver``, the new top-level tests and every other adaptive
+top-level test (each ``adapt_*`` test, ``int_engine`` and the three
+``reset_solve`` tests, 34 tests on seeds 1 and 2, 68 runs) on the RTL before and
+after the column buffers were rebuilt so that each entry is written by the lane
+that owns it. Both runs of ``make test-solver`` and all 68 top-level runs pass on
+both. Before the rebuild, the corner run was checked with its first 21 cases
+(242 checks), and the last four cases were added afterwards and pass on both.
+After the rebuilt column buffers and the registered ADAPTIVE clear had both
+reached the main line, ``make test-solver`` (193 and 280 checks) and 14 runs of
+the top level (the three new tests, ``adapt_kseq``, ``adapt_dead``, ``int_engine``
+and ``reset_solve`` on seeds 1 and 2) were run again, and all pass. The other
+adaptive tests were not run again on that revision.
+
 Gate-level tests
 ----------------
 
 The whole block is 7.4 million cells after synthesis, far more than the
-simulator can hold, so we test the netlist one unit at a time. ``make
-gate-test-<unit>`` puts the synthesized netlist of one unit into the top-level
-testbench, with the rest of the block in RTL, and runs one test with the same
-checks as ``make test-top``. ``make gate-test`` does every unit. The targets run
-outside CI, after ``make synth`` (or ``make synth SYNTH_TOP=<unit>``) has written
-the netlists.
+simulator can hold as one flat netlist, so we test the netlist one unit at a
+time. ``make gate-test-<unit>`` puts the synthesized netlist of one unit into the
+top-level testbench, with the rest of the block in RTL, and runs one test with
+the same checks as ``make test-top``. ``make gate-test`` does every unit, and
+``make gate-test-solver-parts`` runs the solver's parts one at a time with the
+rest of the solver in RTL. The targets run outside CI, after ``make synth`` has
+written the netlists.
 
 Each build goes through these steps in its own folder ``$(BUILD)/gate/<unit>``:
 
-* ``syn/stitch.sh`` joins the netlists of the unit's parts. The combiner takes
-  its own netlist and the lane netlist (``ayb_cmb_lane``), with its 256 tap
-  products (``ayb_cmb_prod``) in RTL, because 256 product netlists (3.9 million
-  cells) do not fit. The solver takes its own netlist and that of its column
-  buffers.
+* ``syn/stitch.sh`` joins the netlists of the unit's parts. A module that is
+  repeated in the unit (the tap product and the combiner lane, the ingest
+  calibration and alignment line, the covariance MAC, the solver lane) has one
+  netlist of its own.
 * Yosys reads the ASAP7 Liberty files (RVT, typical corner), replaces every
-  cell by the function that its Liberty model gives, and flattens the unit. The
-  RAM macros are the behavioural models in ``dv/gate``, which use the RTL's own
-  RAM models.
-* Verilator builds the testbench from that netlist, the RTL of the other units
-  and the checkers, under a memory cap (``GATE_MEMORY_GB``, 10 GB) and a time
-  limit of 45 minutes.
+  cell by the function that its Liberty model gives, and flattens each module
+  but keeps the repeated ones as modules. The RAM macros are the behavioural
+  models in ``dv/gate``, which use the RTL's own RAM models.
+* Verilator compiles each repeated module once into a library, bottom up, and
+  the unit's instances call that one model. Verilator expands every instance of
+  a module that it compiles itself, and one combiner lane with its 64 tap
+  products ran past 7 GB that way. The build fails if a repeated module is also
+  compiled into the testbench.
+* Verilator builds the testbench from the unit's netlist, the libraries, the RTL
+  of the other units and the checkers, under a memory cap (``GATE_MEMORY_GB``,
+  7 GB) and a time limit of 45 minutes.
 * ``dv/tb/run_tests.py`` runs the unit's test and checks its log with the
   model.
 
 A target fails on a missing netlist, a Yosys or Verilator error, a build past
 its memory cap or time limit, a simulation error or time-out (2 hours) and any
-model mismatch. ``build.time`` and ``flatten.time`` in the unit's folder hold the
-time and peak memory of the two build steps. The builds of ingest and the solver
-do not fit the shared build machine, as the *Known issues* list records.
+model mismatch. The ``.time`` files in the unit's folder hold the time and peak
+memory of every build step. What ran, and from which RTL, is listed in the
+README and the *Known issues* list.
 
 We do not use the platform's Verilog cell models in Verilator. Their flops are
 built from user-defined primitives, and in Verilator 5.052 a primitive's output

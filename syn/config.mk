@@ -18,6 +18,16 @@ endif
 ifneq ($(filter ayb_solver_%,$(SYNTH_TOP)),)
   SYNTH_UNIT := solver
 endif
+# Parts of make synth read only their unit's list, so that a change elsewhere
+# does not map them again.
+ifeq ($(FLOW_VARIANT),part)
+  ifneq ($(filter ayb_ingest_%,$(SYNTH_TOP)),)
+    SYNTH_UNIT := ingest
+  endif
+  ifneq ($(filter ayb_cov_%,$(SYNTH_TOP)),)
+    SYNTH_UNIT := cov
+  endif
+endif
 SYNTH_UNIT_LIST := $(RTL_DIR)/$(SYNTH_UNIT)/$(SYNTH_UNIT).f
 ifeq ($(SYNTH_TOP),ayb_top)
   SYNTH_LISTS := $(RTL_DIR)/ayb.f
@@ -43,9 +53,10 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # HIERARCHY
 # The slang frontend gives every instance its own module, so a module used many
 # times is mapped once per instance. make synth therefore synthesizes the block in
-# parts (flow variant "part"): each unit, one combiner lane, one tap product of a
-# lane and the solver's column buffers, each with the parts below it as black
-# boxes, and then stitches the netlists.
+# parts (flow variant "part"): each unit, and each repeated module once (combiner
+# lane and tap product, ingest calibration and alignment line, covariance MAC,
+# solver lane) together with the solver's column buffers, each with the parts
+# below it as black boxes, and then stitches the netlists.
 export SYNTH_HIERARCHICAL = 1
 ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_top)
@@ -58,13 +69,19 @@ ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_cmb_lane)
     export SYNTH_BLACKBOXES = ayb_cmb_prod
   endif
-  ifeq ($(SYNTH_TOP),ayb_solver)
-    export SYNTH_BLACKBOXES = ayb_solver_colbuf
+  ifeq ($(SYNTH_TOP),ayb_ingest)
+    export SYNTH_BLACKBOXES = ayb_ingest_cal ayb_ingest_align
   endif
-  # The area script's dch on the column buffers' muxes took ABC past 8 GB, so
-  # this one part is mapped by the speed script, whose GIA passes need less.
-  ifeq ($(SYNTH_TOP),ayb_solver_colbuf)
-    export ABC_AREA = 0
+  ifeq ($(SYNTH_TOP),ayb_cov)
+    export SYNTH_BLACKBOXES = ayb_cov_mac
+  endif
+  ifeq ($(SYNTH_TOP),ayb_solver)
+    export SYNTH_BLACKBOXES = ayb_solver_colbuf ayb_solver_lane
+  endif
+  # The stitch drops the parameters of a part's instances, so a part is mapped
+  # at the size its parent uses. The solver's lanes carry 13-bit tags.
+  ifeq ($(SYNTH_TOP),ayb_solver_lane)
+    export VERILOG_TOP_PARAMS = TAG_W 13
   endif
   # A black box has no size to compare with the keep size, so a part that has
   # black boxes keeps every module.
