@@ -172,3 +172,22 @@ Weaknesses
 * Each engine meeting point of the interface specification is driven at its
   exact cycle and on either side of it, but on seed 1 only, and the points at the
   end of a solve (SINGLE, abort, commit) only with beam 0 solving alone.
+* The column buffers' schedule properties (one writer per T row and cycle, one
+  beam for every lane's T operand, a pivot index that holds while a sweep's
+  results land) are asserted in simulation by the solver checker, not proved
+  formally. No planted fault has shown that the checker's write-side assertions
+  can fire. A pivot-column read at offset 0 returns zero, which the schedule
+  never asks for, and no assertion checks that it never does.
+* A pivot fault at index 63 and a non-finite result in one beam's own solve
+  cannot be reached with plant data at the top level, so they are driven only by
+  the solver unit testbench. That testbench reads internal solver signals to time
+  its phases, and after an abort in the bank writes it checks only that no write
+  follows, not the contents of the half-written bank.
+* No test clears ADAPTIVE in a cycle without a valid beat while an automatic
+  swap waits behind a gap. The adaptive checker compares INT_STATUS reads only
+  more than 24 cycles after an event and bank reads only more than four cycles
+  after a swap, and it checks BEAM_STATUS.AUTO only while a beam is manual.
+* Hold slack at the fast corner after routing sits at +17 to +22 ps in this
+  revision's layouts, under the 25 ps margin to which the clock tree stage
+  repairs it, because extraction after routing moves it. No layout has negative
+  hold.
