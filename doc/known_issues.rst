@@ -22,7 +22,7 @@ Missed or unmeasured targets
      - reason
    * - full-size synthesis
      - ``make synth`` synthesizes the whole block in parts and times the stitched
-       netlist (7.35 million cells, 290,353 flops, 33 macros). The repeated
+       netlist (7.02 million cells, 289,457 flops, 33 macros). The repeated
        parts (tap product, ingest calibration and alignment line, covariance
        MAC, solver lane) enter that run as timing models, because their flat
        copies do not fit the timer's 7 GB beside the rest. Every unit has
@@ -113,19 +113,17 @@ Weaknesses
   each of the eight lanes needs for its matrix updates and back substitution.
   That misses the aim of a third of the earlier 754,897 cells, because the
   schedule needs four 64:1 operand choices per lane.
-* The whole-block figures of ``make synth`` in the README were measured with the
-  earlier column buffers (754,897 cells, mapped by ABC's speed script in 65
-  minutes). ``make synth`` has not been run on the reworked column buffers, so
-  the solver and whole-block rows count the earlier design. All other parts
-  were mapped from their present RTL.
 * The layouts of the register file and the solver control were run again on the
   RTL with the registered ADAPTIVE clear and the APB port opening from a flop,
   and pass. No other laid-out part instantiates the RTL that changed.
-* In that ``make synth`` run, the parts whose own RTL did not change in the
-  merge of the registered ADAPTIVE clear (every part but the solver, the
-  register file and the top) kept the netlists mapped just before it. That
-  merge changed only the reset synchronizer, the register file, the solver's
-  top and its control, which none of those parts instantiates.
+* The whole-block figures come from one ``make synth`` folder in which parts
+  are mapped again only when their own sources change. The parts whose RTL did
+  not change with the registered ADAPTIVE clear (every part but the solver, the
+  register file and the top) kept netlists mapped just before it, with their
+  time stamps moved forward by hand. That change touched only the reset
+  synchronizer, the register file, the solver's top and its control, which none
+  of those parts instantiates. The column buffers, the solver and the top were
+  mapped again after the column buffer rework.
 * Five passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
   line, the combiner lane, the weight bank at ``NUM_DOF=8`` and the covariance
   MAC) ran before the port delays took the reference pin, three of them also

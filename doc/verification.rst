@@ -1368,7 +1368,7 @@ adaptive tests were not run again on that revision.
 Gate-level tests
 ----------------
 
-The whole block is 7.4 million cells after synthesis, far more than the
+The whole block is 7.0 million cells after synthesis, far more than the
 simulator can hold as one flat netlist, so we test the netlist one unit at a
 time. ``make gate-test-<unit>`` puts the synthesized netlist of one unit into the
 top-level testbench, with the rest of the block in RTL, and runs one test with

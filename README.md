@@ -59,7 +59,7 @@ simulation models, or by synthesis and layout where the row says so.
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see Synthesis | `make synth` |
-| block size before placement | none | 7.4 million cells, 290,353 flops, 33 macros | `make synth` |
+| block size before placement | none | 7.0 million cells, 289,457 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
 | one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the combiner with all 256 tap products and ingest (`random_config`, 6,597 checks each) and for the solver's lane, pivot and write units one at a time (`adapt_sinr1`, 9,534 checks each), every build at most 1.3 GB; passed with the earlier flow from earlier netlists for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering (`random_config`) and covariance estimator (`adapt_sinr1`); not run for the whole solver, see the known issues | `make gate-test` |
 | control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, covariance estimator and ingest; not run for the solver, whose netlists were finished too late and whose column buffers have changed since | `make gate-reset` |
@@ -91,7 +91,7 @@ and hold slack of a path from an input port to a flop and from a flop to an
 output port. `make pnr-report` prints both tables for every layout in the build
 folder.
 
-The whole block is about 7.4 million cells (`make synth`), so it is laid out unit
+The whole block is about 7.0 million cells (`make synth`), so it is laid out unit
 by unit. A unit of at most 40,000 synthesized cells is laid out whole. A larger
 one is laid out at a reduced size, set by its own parameter in the same RTL
 (`NUM_ELEM`, `NUM_DOF`, `NUM_MAC`, whose defaults are the full size), or as its
@@ -295,9 +295,9 @@ other paths are timed like any other.
 
 The column buffers are mostly the eight lanes' 64:1 operand muxes. `make synth
 SYNTH_TOP=ayb_solver_colbuf` maps them to 425,156 cells (31,396 flops,
-50,952 um2, +1,133 ps of setup slack), with ABC's area script at a peak of 4.4 GB.
-The table below predates that revision of the column buffers, which were then
-754,897 cells, so its solver and whole-block rows count the earlier design.
+50,952 um2, +1,133 ps of setup slack), with ABC's area script at a peak of 4.4 GB
+in 15 minutes. Before they were restructured they were 754,897 cells, mapped by
+the speed script.
 
 Figures of the whole block from `make synth` (slow corner, 2,778 ps, before
 placement; slack of data pins):
@@ -309,14 +309,14 @@ placement; slack of data pins):
 | combiner | 4,183,893 | 84,518 | 0 | 461,251 | +1,737 |
 | weight bank | 62,599 | 8,820 | 0 | 8,570 | +631 |
 | covariance estimator | 548,961 | 22,440 | 13 | 82,594 | +1,051 |
-| solver | 1,530,751 | 111,873 | 20 | 187,536 | +1,064 |
+| solver | 1,201,010 | 110,977 | 20 | 155,890 | +1,064 |
 | register file | 5,473 | 783 | 0 | 750 | +1,076 |
 | reset synchronizer | 5 | 2 | 0 | 1 | +2,589 |
-| whole block | 7,351,478 | 290,353 | 33 | 861,417 | +631 |
+| whole block | 7,021,737 | 289,457 | 33 | 829,771 | +631 |
 
 The worst path runs from the APB address (`paddr`) through the register file's
-decode into a weight-bank word of the host's shadow write. The run peaked at
-6.5 GB in OpenSTA, and the solver's column buffers took 65 minutes in ABC.
+decode into a weight-bank word of the host's shadow write. The timing run
+peaks at about 6.5 GB in OpenSTA.
 
 ## Layout
 
