@@ -110,7 +110,7 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` in the last full run of ``.ci/run``, over the 91
+We ran ``make coverage`` in the last full run of ``.ci/run``, over the 119
 top-level runs and the three unit testbenches. It passed, with all 32 cover
 points hit.
 
@@ -129,7 +129,7 @@ points hit.
      - 22 of 22
      - 100.0
    * - common
-     - 16 of 16
+     - 18 of 18
      - 100.0
      - 10 of 10
      - 100.0
@@ -149,14 +149,14 @@ points hit.
      - 7 of 7
      - 100.0
    * - regs
-     - 104 of 104
+     - 109 of 109
      - 100.0
-     - 65 of 65
+     - 67 of 67
      - 100.0
    * - solver
-     - 1,710 of 1,710
+     - 1,735 of 1,735
      - 100.0
-     - 861 of 865
+     - 844 of 848
      - 99.5
    * - wbank
      - 138 of 138
@@ -164,14 +164,14 @@ points hit.
      - 82 of 82
      - 100.0
    * - total
-     - 2,304 of 2,304
+     - 2,336 of 2,336
      - 100.0
-     - 1,155 of 1,159
+     - 1,140 of 1,144
      - 99.7
 
 ``ayb_top`` holds only instances and carries no point. Run after ``make test``,
 the target builds and runs nothing and merges the data of those runs, which took
-3 seconds.
+5 seconds.
 
 Uncovered code
 --------------

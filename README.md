@@ -239,22 +239,23 @@ side, as many as `nproc` allows with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
 The last full run of `.ci/run`, in a clean clone with an empty HOME on an
-8-core machine that layout and synthesis runs shared, took 669 s (11 minutes)
-from the first target to the summary, not counting the package installs before
-it. The 2-core figures are estimates from that run, not measurements. A target's
-wall time W and CPU time C (user and system, from the shell's `times`) split it
-into a serial part and a part spread over 8 cores, and the same parts on 2 cores
-give W + 3(C - W)/7.
+8-core machine that a whole-block synthesis and gate-level builds shared, took
+1,670 s (28 minutes) from the first target to the summary, not counting the
+package installs before it. The 2-core figures are estimates from that run, not
+measurements. A target's wall time W and CPU time C (user and system, from the
+shell's `times`) split it into a serial part and a part spread over 8 cores, and
+the same parts on 2 cores give W + 3(C - W)/7. The shared machine inflates both
+figures, by an amount that was not measured.
 
 | target | wall time, 8 cores | CPU time | estimate, 2 cores |
 | --- | --- | --- | --- |
-| `make lint` | 5 s | 5 s | 5 s |
-| `make test` | 242 s | 776 s | 471 s |
-| `make elab` | 11 s | 15 s | 13 s |
-| `make coverage` after `make test` | 3 s | 2 s | 3 s |
-| `make formal` | 37 s | 40 s | 38 s |
-| `make mutants-ci` | 371 s | 1,809 s | 987 s |
-| total | 669 s (11 minutes) | 2,647 s | 1,517 s (25 minutes) |
+| `make lint` | 10 s | 10 s | 10 s |
+| `make test` | 613 s | 2,278 s | 1,327 s |
+| `make elab` | 30 s | 40 s | 34 s |
+| `make coverage` after `make test` | 5 s | 5 s | 5 s |
+| `make formal` | 75 s | 83 s | 78 s |
+| `make mutants-ci` | 937 s | 4,436 s | 2,437 s |
+| total | 1,670 s (28 minutes) | 6,852 s | 3,891 s (65 minutes) |
 
 ## Synthesis
 
