@@ -187,6 +187,10 @@ M24 were proved equivalent again by ``zero_operand.eqy``. M20, which moves the
 Gram entries of a lane, is now stopped by the column buffers' bound checker,
 because a lane may read only its own Gram entries.
 
+The last ``make mutants-ci``, run by ``.ci/run`` in a clean clone after that
+revision and the registered ADAPTIVE clear, killed 28 of the 30 rows and proved
+M21 and M24 equivalent, with no row left unexplained.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 9 10 18 28 28
