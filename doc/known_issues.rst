@@ -82,14 +82,20 @@ Missed or unmeasured targets
        the top-level build flattens, and the covariance estimator's flat build
        (564,916 cells) peaked at 9.5 GB with the earlier flow, above the 7 GB
        cap (``GATE_MEMORY_GB``). Whether the reworked unit fits was not tried.
-       The gate-level runs below used the earlier column buffers in RTL. The
-       parts of the solver run one at a time (``make gate-test-solver-parts``).
-       The lane (all eight lanes from one netlist library), the pivot unit and
-       the write unit pass ``adapt_sinr1`` (9,534 checks each). The run of the
-       Gram unit was stopped in its C++ compile to free the cores for
-       synthesis. The load and back-substitution units, the configuration
-       store, the column buffers and the control have not been run. The sequencer is left out of that list, because each lane's copy
-       has its own ``LANE`` value.
+       The parts of the solver run one at a time
+       (``make gate-test-solver-parts``), each from a netlist mapped after its
+       own RTL last changed, and every build peaked at 1.6 GB or less. The lane
+       (all eight lanes from one netlist library), the pivot unit and the write
+       unit pass ``adapt_sinr1`` (9,534 checks each) with the earlier column
+       buffers in RTL. The Gram, load and back-substitution units, the
+       configuration store and the control pass it with the reworked column
+       buffers in RTL. The control was mapped alone for this run
+       (``make synth SYNTH_TOP=ayb_solver_ctrl``), because the registered
+       ADAPTIVE clear changed its RTL after its last netlist. The column buffers
+       have not been run. Their netlist of the present RTL came from the last
+       ``make synth`` too late for a build that flattens 425,156 cells. The
+       sequencer is left out of the parts, because each lane's copy has its own
+       ``LANE`` value.
    * - gate-level tests from earlier netlists
      - The combiner with all 256 tap products and ingest pass from netlists of
        the present RTL, each unit's parts verilated once into shared libraries
