@@ -144,10 +144,13 @@ Weaknesses
   that flop as well as for the uncertainty and the margin, and a unit laid out
   alone does not show the insertion delay that the block's own tree will have.
 * ``make gate-reset`` ran from netlists of the present RTL for the top and every
-  unit but the solver. The netlist of the solver's column buffers was finished
-  too late for that run, and their RTL has changed since, so the solver was last
-  checked from netlists of an earlier revision. The combiner's tap
-  products stay RTL in this check.
+  unit but the solver. The combiner's tap products stay RTL in this check.
+  The solver (``make gate-reset-ayb_solver``) has no result from its present
+  RTL. We ran it under the 7 GB cap of a build (``ulimit -v``), and Icarus
+  Verilog failed to allocate memory while compiling, at 7.0 GB resident. It
+  failed the same way with the column buffers left in RTL
+  (``GATE_RESET_RTL.reset="ayb_cmb_prod ayb_solver_colbuf"``). The solver's
+  own part is 1.2 million cells in the last ``make synth``.
 * The passing layout of the reduced combiner lane resumed at clock tree synthesis
   from the placement of its first attempt, after the hold repair margin was
   changed, and it used the configuration as it stood then. A clean rerun with

@@ -62,7 +62,7 @@ simulation models, or by synthesis and layout where the row says so.
 | block size before placement | none | 7.4 million cells, 290,353 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
 | one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the combiner with all 256 tap products and ingest (`random_config`, 6,597 checks each) and for the solver's lane, load, Gram, pivot, back-substitution and write units, configuration store and control one at a time (`adapt_sinr1`, 9,534 checks each), every build at most 1.6 GB; passed with the earlier flow from earlier netlists for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering (`random_config`) and covariance estimator (`adapt_sinr1`); not run for the whole solver or its column buffers, see the known issues | `make gate-test` |
-| control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, covariance estimator and ingest; not run for the solver, whose netlists were finished too late and whose column buffers have changed since | `make gate-reset` |
+| control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, covariance estimator and ingest; no result for the solver, whose build from netlists of the present RTL ran out of memory at the 7 GB cap, see the known issues | `make gate-reset` |
 
 ### Place and route
 
