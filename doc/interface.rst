@@ -395,7 +395,7 @@ to zero) and the order of every operation, is fixed in *Weight solver arithmetic
 The transaction-level model reproduces it bit for bit.
 
 Every solved weight vector meets its constraints within the tolerance
-|c_j^H w - f_j| <= 2^(E - 8) for every j < K, with w the real weight values of
+``|c_j^H w - f_j| <= 2^(E - 8)`` for every j < K, with w the real weight values of
 the 16-bit result.
 
 The settings of a solve are taken at fixed cycles after its window-end beat. If

@@ -470,7 +470,7 @@ Cholesky solve (``lcmv.py``), and checks:
   make live,
 * the output SINR on the steered taps within 0.5 dB of the double-precision LCMV
   solution on the same snapshots and loading,
-* each constraint within |c_j^H w - f_j| <= 2^(E - 8),
+* each constraint within ``|c_j^H w - f_j| <= 2^(E - 8)``,
 * adaptation time (window end to new weights live) at most 14,400 clocks, and
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits, and the SWAP, LATE and
