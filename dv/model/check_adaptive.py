@@ -41,6 +41,9 @@ WIN_SNAPS = 256
 STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not compared
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
+ABORT_STOP = 8  # an abort stops the solve and its writes within this many clocks
+COPY_MIN = 257  # a commit taken with the engine idle takes effect this many clocks later
+COPY_MAX = 260  # at the latest
 SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
 EVENT_DELAY = 24  # clocks from a port event to its status bit
 # Settings of a solve, counted in clocks after its window-end beat. Accesses
@@ -49,7 +52,7 @@ TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
 READOUT_START = 142  # LOADING
 
 # Checks that fail on a listed known issue: reported, not counted as failures
-KNOWN_ISSUES = set()
+KNOWN_ISSUES = {"commit-at-idle"}
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -86,7 +89,21 @@ TEST_CASES = {
     "adapt_clear_alone": "adapt_i1",
     "adapt_clear_both": "adapt_i1",
     "adapt_clear_swap": "adapt_i1",
+    "adapt_meet_done_both": "adapt_i3",
+    "adapt_meet_abort_both": "adapt_i1",
+    "adapt_meet_point_both": "adapt_i3",
+    "adapt_pivot_last": "adapt_i1",
 }
+
+
+
+def pivot_last(result):
+    """a shared fault at pivot 63 and no earlier"""
+    return result.shared_fault and result.nonfinite and result.pivot == 63
+
+
+# Test name to the model result that its stimulus must reach in every solve
+CORNERS = {"adapt_pivot_last": pivot_last}
 
 REG = scenario.regmap()
 BEAM_BASE = REG["AYB_REG_BEAM_BASE"]
@@ -194,6 +211,7 @@ class BeamState:
         self.committed = Config()
         self.commit_wait = None  # request cycle of a commit waiting for its point
         self.commit_done = []  # cycles at which commits took effect
+        self.commits = []  # every accepted commit: request, taken and idle cycles
         self.arm_hi = 0
         self.armed = None
         self.banks = [Bank(), Bank()]
@@ -317,6 +335,7 @@ class Checker:
         self.int_events = []  # (bit, cycle, uncertainty)
         self.int_clears = []  # (cycle, mask)
         self.pending_reads = []
+        self.release = 0
 
     # ENGINE STATE
     def solve_in_flight(self, cycle):
@@ -415,24 +434,73 @@ class Checker:
                     (solve.done_cycle is None or cycle < solve.done_cycle):
                 solve.aborted = True
                 self.figure(f"solve {solve.number} aborted in cycle {cycle}")
+                for b in solve.participants or []:
+                    beam = self.beams[b]
+                    if beam.adaptive and beam.auto is not None and beam.auto["solve"] is solve:
+                        self.abort_shadow(b, solve, cycle)
                 for beam in self.beams:
                     if beam.auto is not None and beam.auto["solve"] is solve:
                         beam.auto = None
-                for b in solve.participants or []:
-                    if self.beams[b].adaptive:
-                        self.beams[b].banks[1 - self.beams[b].live].forget()
         for b, beam in enumerate(self.beams):
             if beam.auto is not None:
                 beam.auto = None
             if beam.commit_wait is not None:
-                self.take_commit(b, cycle + ABORT_WINDOW)
+                self.take_commit(b, cycle + ABORT_WINDOW, taken=cycle)
+
+    def abort_shadow(self, b, solve, cycle):
+        """Shadow of a beam whose solve is aborted in cycle, before its swap.
+
+        Writes scheduled before the abort cycle are made and none is made more
+        than ABORT_STOP cycles after it (Abort), so each word written in between
+        may hold either value. The schedule is that of leave_shadow. A scale or
+        TTD that may hold either value is not compared.
+        """
+        beam = self.beams[b]
+        bank = beam.banks[1 - beam.live]
+        before = solve.before.get(b)
+        last = self.last_write(solve, b)
+        if before is None:
+            return
+        if last is None:
+            bank.forget()
+            return
+        if last > cycle + ABORT_STOP:
+            bank.exponent = before.exponent
+            bank.shift = before.shift
+            bank.ttd = list(before.ttd)
+        elif last >= cycle:
+            bank.exponent = None
+            bank.shift = None
+            bank.ttd = [None] * 16
+        for i, new in enumerate(bank.weights):
+            when = last - 64 + i
+            if when < cycle:
+                continue
+            old = before.weights[i]
+            if when > cycle + ABORT_STOP:
+                bank.weights[i] = old
+            elif old is None:
+                bank.weights[i] = None
+            elif old != new:
+                olds = old if isinstance(old, tuple) else (old,)
+                bank.weights[i] = tuple(sorted(set(olds + (new,))))
+        written = [last - 64 + i for i in range(64)]
+        made = sum(w < cycle for w in written)
+        either = sum(cycle <= w <= cycle + ABORT_STOP for w in written)
+        scale = "new" if last < cycle else "either" if last <= cycle + ABORT_STOP else "old"
+        self.figure(f"beam {b} shadow after the abort in cycle {cycle}, {last - cycle} cycles "
+                    f"before its last write: {made} weights new, {either} either, the rest "
+                    f"old, scale and TTD {scale}")
 
     def event(self, bit, cycle, window=STATE_WINDOW):
         self.int_events.append((bit, cycle, window))
 
-    def take_commit(self, b, cycle):
+    def take_commit(self, b, cycle, idle=False, taken=None):
         self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, cycle, COMMIT_WINDOW)
         beam = self.beams[b]
+        if beam.commits and beam.commits[-1]["taken"] is None:
+            beam.commits[-1]["taken"] = cycle if taken is None else taken
+            beam.commits[-1]["idle"] = cycle if idle else None
         beam.committed = beam.pending.copy()
         beam.commit_wait = None
         beam.commit_done.append(cycle)
@@ -587,8 +655,11 @@ class Checker:
                            f" pslverr {err}")
             if err:
                 return
+            beam.commits.append({"request": cycle, "taken": None, "idle": None,
+                                 "wait": not self.engine_idle(cycle),
+                                 "cleared": cycle >= self.release + RAM_CLEAR})
             if self.engine_idle(cycle):
-                self.take_commit(b, cycle)
+                self.take_commit(b, cycle, idle=True)
             else:
                 beam.commit_wait = cycle
             return
@@ -749,7 +820,7 @@ class Checker:
     def cycle_events(self, cycle):
         for b, beam in enumerate(self.beams):
             if beam.commit_wait is not None and self.engine_idle(cycle):
-                self.take_commit(b, cycle)
+                self.take_commit(b, cycle, idle=True)
         for solve in self.solves:
             if solve.aborted:
                 continue
@@ -849,6 +920,7 @@ class Checker:
                 continue
             if was_reset:
                 release = cycle
+                self.release = cycle
             was_reset = False
             if cycle in log.taken:
                 self.apb_timing(cycle, log.taken[cycle], release)
@@ -897,6 +969,10 @@ class Checker:
             return
         result = solve.result
         causes = [r.cause if r else None for r in result.beams]
+        corner = CORNERS.get(self.log.test)
+        if corner is not None:
+            self.check(corner(result), f"solve {solve.number}: the stimulus misses its corner "
+                       f"({corner.__doc__})")
         x_re, x_im = epoch["x"]
         span = slice(max(0, solve.start_position - 3), solve.end_position + 1)
         clipped = scenario.saturated_fraction(x_re[:, span], x_im[:, span])
@@ -1176,6 +1252,24 @@ class Checker:
         self.check(seen in allowed, f"beam {b} read 0x{offset:03x} ({where}) in cycle {cycle}: "
                    f"0x{seen:08x}, expected {text} from the model")
 
+    def check_commit_busy(self, b, cycle, busy, beam):
+        commits = [c for c in beam.commits if c["request"] < cycle]
+        if not commits:
+            return
+        commit = commits[-1]
+        expected = commit_busy_rule(commit, cycle)
+        if expected is None:
+            return
+        case = (f"beam {b} BEAM_STATUS read in cycle {cycle}: COMMIT_BUSY {busy}, expected "
+                f"{expected} after the commit taken in cycle {commit['request']}")
+        if commit["wait"] and not expected:
+            # a commit that waited and was taken when the engine became idle
+            self.check_known("commit-at-idle", busy == expected,
+                             f"{case}, waiting until the engine became idle in cycle "
+                             f"{commit['idle']}")
+        else:
+            self.check(busy == expected, case)
+
     def check_beam_status(self, b, cycle, seen, beam):
         """LIVE, AUTO and HOST_OWNS of BEAM_STATUS away from swaps and mode changes.
 
@@ -1192,12 +1286,35 @@ class Checker:
         if not adaptive and not near_mode:
             self.check(not seen >> 2 & 1, f"beam {b} BEAM_STATUS read in cycle {cycle}: AUTO set "
                        f"on a manual beam")
+        self.check_commit_busy(b, cycle, seen >> 3 & 1, beam)
         if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
             return
         flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
         live = flips[-1]["bank"] if flips else 0
         self.check((seen & 1) == live, f"beam {b} BEAM_STATUS read in cycle {cycle}: LIVE "
                    f"{seen & 1}, expected {live} from the swaps")
+
+
+def commit_busy_rule(commit, cycle):
+    """COMMIT_BUSY that a read in cycle must return after a commit, None if open.
+
+    The bit is set from the cycle after the request until the commit is taken,
+    at once with the engine idle, at a configuration point, when the engine
+    becomes idle or at an abort. Taken with the engine idle, the commit takes
+    effect COPY_MIN to COPY_MAX clocks later (Beam configuration). A commit
+    requested during the clear of the constraint RAMs is given no bound.
+    """
+    taken = commit["taken"]
+    if taken is None or cycle <= taken:
+        return 1
+    idle = commit["idle"]
+    if idle is None or not commit["cleared"]:
+        return None
+    if not commit["wait"] and cycle < idle + COPY_MIN:
+        return 1
+    if cycle > idle + COPY_MAX:
+        return 0
+    return None
 
 
 def combine(x_re, x_im, positions, bank):

@@ -615,6 +615,7 @@ task automatic run_test(string name);
     default: begin
       bit known;
       run_adaptive_test(name, known);
+      if (!known) run_meet_end_test(name, known);
       if (!known) fail($sformatf("unknown test '%s'", name));
     end
   endcase
