@@ -474,7 +474,9 @@ Cholesky solve (``lcmv.py``), and checks:
 * adaptation time (window end to new weights live) at most 14,400 clocks, and
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits, and the SWAP, LATE and
-  DISCARD bits of both beams also when the model expects no event.
+  DISCARD bits of both beams also when the model expects no event,
+* BEAM_STATUS.COMMIT_BUSY against the last commit of the beam (see *End of a
+  solve of both beams*).
 
 The end of a solve is timed at the cycle that SOLVE_CYCLES counts to, from the
 specified value of the beams taking part. A read of SOLVE_STATUS, SOLVE_CYCLES or
@@ -1177,6 +1179,164 @@ shadow write.
        clear after the last shadow write does not change it. Every output
        sample of both beams matches the model (549,706 of beam 0 and 368,619
        of beam 1 on seed 1)
+
+End of a solve of both beams
+----------------------------
+
+With both beams taking part, beam 0 makes its own last shadow write at 13,165
+clocks after the window-end beat and the solve ends 66 clocks later, at beam 1's
+last write (13,231 clocks). The earlier tests drove SINGLE, ABORT and commits
+around the end of a solve only with beam 0 solving alone, where the two points
+are one. The tests below drive them with both beams, at the end of the solve,
+one cycle on either side of it and at beam 0's own last write. The tasks are in
+``dv/tb/ayb_tb_meet_end.svh`` and use the timing of *Requests that meet*. Two
+requests that meet one solve end are at least four cycles apart, because the
+host model needs a cycle between its transfers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_meet_done_both``
+     - 1
+     - both beams with a swap offset of 0, four SINGLE windows. SINGLE at beam
+       0's last write and one cycle before the solve ends, then in the cycle in
+       which it ends and one cycle after it. Commits of beam 0 nine and three
+       cycles before a solve ends, followed by SINGLE three cycles and one cycle
+       after the end. A commit of beam 1 four cycles after a start beat, and one
+       of beam 0 in the cycle in which a solve ends, with no window after it.
+       BEAM_STATUS is read 256 and 261 cycles after the cycle in which each
+       commit must start its copy and then polled until COMMIT_BUSY clears
+   * - ``adapt_meet_abort_both``
+     - 1
+     - both beams with a swap offset of 0, five SINGLE windows, each with both
+       shadows first filled with random values by the host. ABORT 33 cycles
+       before the solve ends (in beam 1's weights), at beam 0's last write, one
+       cycle before the end, in it and one cycle after it. After ABORT_DONE,
+       INT_STATUS, SOLVE_STATUS, SOLVE_CYCLES and both banks of both beams are
+       read, then both beams are made manual and both banks are read again
+   * - ``adapt_meet_point_both``
+     - 1
+     - RUN at interval 270, so that the end of each solve is the configuration
+       point of the next. Commits with a new K taken at beam 0's last write
+       (beam 0) and in the cycle in which the solve ends (beam 1), one cycle
+       before the next end (beam 0) and one cycle after the third end (beam 1),
+       with a BEAM_STATUS read 1,000 cycles after that commit
+   * - ``adapt_pivot_last``
+     - 1
+     - both beams, zero loading, one SINGLE window whose start beat is placed so
+       that the lane sample of element 15 three positions before every snapshot
+       is zero
+
+Pivot fault at index 63
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Index 63 is element 15 at tap 3, so z[63] = x_15[p - 3] for the snapshot at
+position p. The factorization faults first at pivot 63 when z[63] lies in the
+span of the other 63 entries over the window while those keep their full rank.
+The plant model cannot give that. Its only rank loss is a dead element, which
+zeroes z[4e] to z[4e + 3] together and so faults at index 4e, which is 60 for
+element 15.
+
+We reach it with directed lane data. The scenario stimulus of ``adapt_i1``
+repeats every 32,768 beats, a multiple of the snapshot period, so zeroing lane 1
+of element 15 in every 64th stimulus beat zeroes one aligned sample in 128 of
+that element. The SINGLE write is then taken in the cycle whose beat puts every
+snapshot three positions after such a zero. Row 63 of R is then exactly zero,
+every update of D[63] keeps it at zero, and with zero loading the pivot test
+fails at 63 and at no earlier index. The model reached this before the test was
+written, and the checker fails the run if the model's result of the window is
+not a shared fault at pivot 63 with NONFINITE. A calibration of element 15 that
+is zero for exactly the beat that carries p - 3 would do the same with host
+settings and two gap cycles in each snapshot period. We did not build it.
+
+A non-finite result in one beam's own solve is still driven only in the solver
+unit testbench.
+
+Model additions
+~~~~~~~~~~~~~~~
+
+* After an abort in cycle t, the adaptive checker keeps the shadow of each beam
+  whose result was still being written, word by word, instead of forgetting it.
+  An abort stops the solve within 8 cycles (*Abort*), so a weight written before
+  t holds the new value, one written after t + 8 the old one, and one written
+  in between may hold either. The scale and TTD follow the same rule and are
+  not compared while either value is allowed. The cycle of each write comes
+  from the schedule that the checker already uses for a clear of ADAPTIVE.
+  A beam that swapped before the abort keeps its old live set in the shadow.
+* COMMIT_BUSY of every BEAM_STATUS read is checked against the last commit of
+  the beam. It reads set from the cycle after the request until the commit is
+  taken. A commit taken with the engine idle at its request reads set up to
+  256 cycles after the request and clear from 261 cycles after it. One that
+  waited and was taken when the engine became idle reads clear from 261 cycles
+  after that cycle. A commit taken at a configuration point or by an abort is
+  not bounded after it is taken, and neither is one requested in the clear
+  after reset.
+
+Results
+~~~~~~~
+
+We ran ``dv/tb/run_tests.py`` with three jobs on every ``adapt_*`` entry of
+``TB_TESTS``, the four new ones included (61 runs), because the checker changed.
+All 61 pass, and one check of ``adapt_meet_done_both`` is KNOWN
+(``commit-at-idle``). The streaming entries were not rerun, apart from
+``meet_arm`` and ``meet_reset_hold`` on seed 1, which pass. ``adapt_abort``
+reads its shadows while the beams are adaptive, so the new abort rule of the
+checker compares nothing there.
+
+The four new runs took 66 s of simulation (22, 24, 14 and 6 s) and 49 s of
+checks (18, 11, 18 and 3 s) in CPU time, on the shared machine at a load of 16
+to 21.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - SINGLE
+     - ignored at beam 0's last write (13,165 clocks) and one cycle before the
+       solve ends (13,230), and a window starts at the beat of the write in the
+       cycle in which it ends (13,231) and one cycle later
+   * - ABORT during the bank writes
+     - 33 cycles before the end, at beam 0's last write and one cycle before the
+       end, the solve is discarded (no SOLVE_DONE, SOLVE_STATUS and SOLVE_CYCLES
+       unchanged) and neither live bank changes through the abort. Beam 0's late
+       swap at 13,165 clocks is made when the abort comes after it and
+       discarded when the abort is in that cycle. The shadows hold the new words
+       written before the abort cycle and the host's values after it, with the
+       old scale and TTD when their write had not come
+   * - ABORT at the end
+     - in the cycle in which the solve ends, the solve is kept (SOLVE_DONE,
+       SOLVE_CYCLES 13,231) and beam 1's swap due on that beat is discarded,
+       with the whole result in its shadow. One cycle later both swaps have been
+       made. No abort sets a DISCARD bit
+   * - words written in the abort cycle
+     - in all three aborts during the writes, the word scheduled in the abort
+       cycle (weight 31 of beam 1, the scale and TTD of beam 0, weight 63 of
+       beam 1) holds the new value, and the word scheduled one cycle later the
+       old one. A copy of the checker that took those words as old, kept
+       outside the repository, reported exactly these five reads
+   * - commit at the configuration point
+     - at interval 270, commits at beam 0's last write, one cycle before the end
+       and in the cycle in which it ends are used by the next solve, and one a
+       cycle after the end reads COMMIT_BUSY 1,000 cycles later and is not used
+       by the next solve
+   * - commit with SINGLE
+     - a commit in the cycle in which a solve ends reads COMMIT_BUSY set 256
+       cycles later and clear 261 cycles later. A commit nine cycles before the
+       end, with SINGLE three cycles after it, reads clear 261 cycles after the
+       end and is used by that window. A commit three cycles before the end,
+       with SINGLE one cycle after it, is used by that window, but COMMIT_BUSY
+       still reads set 261 cycles after the end and clear 264 cycles after it
+       (KNOWN ``commit-at-idle``)
+   * - pivot 63
+     - SOLVE_STATUS 0x00113F09 (shared fault, NONFINITE, pivot 63, cause 1 on
+       both beams), SOLVE_FAULT set, both beams fall back to their quiescent
+       sets and swap late at 13,165 and 13,231 clocks, SOLVE_CYCLES 13,231
 
 Covariance estimator unit test
 ------------------------------

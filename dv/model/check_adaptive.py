@@ -96,7 +96,6 @@ TEST_CASES = {
 }
 
 
-
 def pivot_last(result):
     """a shared fault at pivot 63 and no earlier"""
     return result.shared_fault and result.nonfinite and result.pivot == 63

@@ -2,8 +2,8 @@
 // Both beams take part, so beam 0 makes its own last shadow write 66 cycles
 // before the solve ends and beam 1 makes the last write of the solve. With a
 // zero swap offset beam 0 swaps late on the beat in the cycle of its own last
-// write and beam 1 on the beat in the cycle in which the solve ends. Each
-// window is started with SINGLE unless the test runs.
+// write and beam 1 on the beat in the cycle in which the solve ends. Windows
+// are started with SINGLE, except in the test that sets RUN.
 
 localparam int MEET_COPY_MIN = 257;  // commit copy with the engine idle
 localparam int MEET_COPY_MAX = 260;
@@ -13,8 +13,8 @@ task automatic meet_status_read(longint taken, int beam);
   meet_before(taken);
   rd_only(beam_addr(beam, AYB_BEAM_STATUS));
   if (apb_done_cycle != taken + 1)
-    fail($sformatf("BEAM_STATUS read meant for cycle %0d completed in cycle %0d", taken,
-                   apb_done_cycle));
+    fail($sformatf(
+         "BEAM_STATUS read meant for cycle %0d completed in cycle %0d", taken, apb_done_cycle));
 endtask
 
 // poll until COMMIT_BUSY reads clear, and report when against a reference cycle
@@ -214,11 +214,13 @@ task automatic test_adapt_pivot_last();
     fail($sformatf("scenario of %0d beats does not repeat the snapshot phase", adapt_beats));
 
   // blank element 15 at position p - 3 of every snapshot p
+  // The source has already counted the beat on the ports in this cycle, and the
+  // beat count takes it at the falling edge.
   meet_ref_last_beat();
   offset = plant_time - 2 * longint'(reg_beats + 1);
-  taken = cycle + 40;
-  start = 2 * (reg_beats - 1) + 2 * longint'(taken - last_beat_cycle);
-  blank = int'(((longint'(start) + offset - 4) / 2) % AYB_SNAP_PERIOD);
+  taken  = cycle + 40;
+  start  = 2 * (reg_beats - 1) + 2 * longint'(taken - last_beat_cycle);
+  blank  = int'(((longint'(start) + offset - 4) / 2) % AYB_SNAP_PERIOD);
   for (int beat = blank; beat < adapt_beats; beat += AYB_SNAP_PERIOD)
     adapt_stim[beat][64*15+32+:32] = 32'h0;
   measure($sformatf(
