@@ -1237,9 +1237,9 @@ Pivot fault at index 63
 Index 63 is element 15 at tap 3, so z[63] = x_15[p - 3] for the snapshot at
 position p. The factorization faults first at pivot 63 when z[63] lies in the
 span of the other 63 entries over the window while those keep their full rank.
-The plant model cannot give that. Its only rank loss is a dead element, which
-zeroes z[4e] to z[4e + 3] together and so faults at index 4e, which is 60 for
-element 15.
+The plant model does not give that. Its noise keeps every entry at full rank,
+and its only exact rank loss is a dead element, which zeroes z[4e] to z[4e + 3]
+together and so faults at index 4e, which is 60 for element 15.
 
 We reach it with directed lane data. The scenario stimulus of ``adapt_i1``
 repeats every 32,768 beats, a multiple of the snapshot period, so zeroing lane 1
@@ -1251,7 +1251,8 @@ fails at 63 and at no earlier index. The model reached this before the test was
 written, and the checker fails the run if the model's result of the window is
 not a shared fault at pivot 63 with NONFINITE. A calibration of element 15 that
 is zero for exactly the beat that carries p - 3 would do the same with host
-settings and two gap cycles in each snapshot period. We did not build it.
+settings, with a few gap cycles after that beat in each snapshot period so that
+the write that restores it is taken before the next beat. We did not build it.
 
 A non-finite result in one beam's own solve is still driven only in the solver
 unit testbench.
@@ -1289,7 +1290,9 @@ checker compares nothing there.
 
 The four new runs took 66 s of simulation (22, 24, 14 and 6 s) and 49 s of
 checks (18, 11, 18 and 3 s) in CPU time, on the shared machine at a load of 16
-to 21.
+to 21. After the last edits of the test file (comments and formatting) the four
+were run again and pass with the same counts, in 116 s of user CPU time for
+simulations and checks together.
 
 .. list-table::
    :header-rows: 1
