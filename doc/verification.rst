@@ -455,7 +455,8 @@ the runs, one folder for each seed of an adaptive test in ``TB_TESTS``. Seed 1 i
 each case as listed. A later seed keeps the beams, powers and loading, draws new
 noise and tone phases, and moves every interferer by up to 3 degrees in theta and
 6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
-Every adaptive test runs on seeds 1 and 2.
+Every adaptive test runs on seeds 1 and 2, except the tests of meeting points
+(``adapt_meet_*`` and ``adapt_gap_*``), which run on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -463,7 +464,8 @@ Cholesky solve (``lcmv.py``), and checks:
 
 * live weights, scale and TTD read back over APB, bit-exact against the model,
 * the shadow read back while the host owns it, bit-exact against the model, and
-  BEAM_STATUS.LIVE, HOST_OWNS and AUTO (clear on a manual beam),
+  BEAM_STATUS.LIVE, HOST_OWNS, AUTO and SHADOW_BUSY in the cycles given in
+  *Clear of ADAPTIVE behind a gap*,
 * the beat of every automatic swap, on time or late, with no tolerance (see
   below),
 * every output sample of both beams against the banks that the expected swaps
@@ -1144,9 +1146,9 @@ We ran ``make test-top TB_JOBS=2 TB_PAR=2`` with ``adapt_clear_swap`` on seeds
 were not rerun, because only the test list, the new test and the checker's
 list of scenarios changed.
 
-No test drives a clear in a cycle without a beat, with the swap sample's beat
-after the gap, or a clear meeting a late automatic swap other than at the last
-shadow write.
+No test then drove a clear in a cycle without a beat, with the swap sample's
+beat after the gap, or a clear meeting a late automatic swap other than at the
+last shadow write. *Clear of ADAPTIVE behind a gap* adds them.
 
 .. list-table::
    :header-rows: 1
@@ -1177,6 +1179,137 @@ shadow write.
        clear after the last shadow write does not change it. Every output
        sample of both beams matches the model (549,706 of beam 0 and 368,619
        of beam 1 on seed 1)
+
+Clear of ADAPTIVE behind a gap
+------------------------------
+
+Until here every adaptive stream ran without gaps, so no clear of ADAPTIVE met
+an automatic swap that was waiting for a valid beat. Two tests in
+``dv/tb/ayb_tb_gap.svh`` put a gap on the lanes across the beat that would carry
+the swap, and clear ADAPTIVE in a gap cycle and around the first valid beat
+behind it. Both run the scenario ``adapt_i1`` with RUN at interval 270, one
+round per window. The only gaps are the ones that the test places after a
+window-end beat, so the testbench adds them to the cycle of the next end beat.
+
+In each round BEAM_STATUS is read four cycles before the clear and three, six
+and nine cycles after it, and then INT_STATUS. Before the next window ends,
+INT_STATUS, SOLVE_STATUS, SOLVE_CYCLES, the live bank and the shadow of the beam
+are read back and the swap of the other beam is collected. A first round without
+a clear reads INT_STATUS just before the swap beat and BEAM_STATUS in every
+third cycle from about the swap beat on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_gap_clear``
+     - 1
+     - a swap sample whose beat would come six cycles after the beam's last
+       shadow write, and a gap of three cycles from that beat on, so the sample
+       comes with the first valid beat behind the gap and the swap is on time.
+       ADAPTIVE cleared in the first gap cycle, in the last one, in the cycle
+       of the swap beat and one cycle after it. Beam 0 alone with an even swap
+       sample, beam 1 alone with an odd one, and both beams taking part with
+       beam 1 cleared and both swaps due on that beat. BEAM_STATUS read without
+       a clear one cycle before the swap beat and 2, 5, 8 and 11 cycles after it
+   * - ``adapt_gap_late``
+     - 1
+     - a swap offset of 0, so the swap is late, and a gap of four cycles from
+       one cycle before the beam's last shadow write. ADAPTIVE cleared in the
+       cycle of that write, in the gap cycle after it, and one cycle before, in
+       and one cycle after the first valid beat behind the gap. Beam 0 alone,
+       then both beams with beam 1 cleared around the last write of the solve
+       while beam 0 swaps late at its own last write. BEAM_STATUS read without
+       a clear at the swap beat and 3, 6, 9 and 12 cycles after it
+
+The outcomes follow *Ownership of the shadow* and *Automatic swaps*, and the
+adaptive checker needed no new rule for them. A clear in a gap cycle or in the
+cycle of the swap beat discards the waiting swap with BEAMb_DISCARD and leaves
+the live bank, and a clear one cycle after that beat comes after the swap. A
+clear in the cycle of the last write leaves the whole result in the shadow with
+no swap.
+
+Status at exact cycles
+~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive checker used to leave reads open around swaps and mode changes.
+It now holds them to the cycles that the specification gives, for a swap beat
+in cycle s:
+
+* The SWAP, LATE, DISCARD and ARM_CANCEL bits of INT_STATUS come from a port
+  event in a known cycle (the swap beat or the write). A read taken in that
+  cycle or earlier must not show the event, and a clear taken then does not
+  remove it. A read in the 24 cycles after the event, or after a clear in those
+  cycles, stays open, because the specification bounds the delay only. Each
+  event is judged alone, so a bit that one event has set for certain is checked
+  while another event of that bit is still in its window.
+* BEAM_STATUS.SHADOW_BUSY reads high in cycles s + 2 to s + 8 of every swap of
+  the beam and low in every other cycle.
+* BEAM_STATUS.LIVE, LIVE_W, LIVE_SCALE, LIVE_TTD and the shadow registers show
+  the banks as they were up to cycle s and exchanged from s + 2. A read taken
+  in s + 1 is left open, because the specification gives that cycle for shadow
+  writes only. A shadow write taken in s + 1 lands in the bank that goes live,
+  where the checker had put it in the new shadow.
+* BEAM_STATUS.AUTO reads 0 on a manual beam from the cycle after ADAPTIVE is
+  cleared. On an adaptive beam it reads 1 from the cycle after its last shadow
+  write of a solve up to the swap beat, and 0 from s + 2, from the cycle after a
+  clear, after the checker's abort window of 16 cycles, and before the cycle
+  after a window-end beat in which the beam takes part. From that cycle to the
+  last shadow write it is left open, because the specification does not say
+  whether a swap whose result is still being written counts as pending.
+
+To see that these checks can fail, we checked the two logs again with six
+altered copies of the checker, kept outside the repository. SHADOW_BUSY high up
+to s + 9 gave one miss, SHADOW_BUSY from s + 3 one, LIVE from s + 3 one, AUTO
+expected 0 after the last shadow write 14, AUTO still pending 100 cycles after
+the swap eight, and the swap and late events placed 30 cycles early three, all
+of them at the reads of the rounds without a clear or before a clear.
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build`` and ran the two tests with
+``dv/tb/run_tests.py``. Because the checker changed for every adaptive test, we
+also ran the other 57 ``adapt_*`` entries of ``TB_TESTS`` with it, on the
+present RTL. No run failed and no check printed KNOWN. The streaming entries
+were not rerun, because their model did not change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - ``adapt_gap_clear`` passes with 5,773 checks in 239,986 cycles and
+       ``adapt_gap_late`` with 5,209 in 205,424. Together they take 66 s of
+       simulation and 44 s of model checks in CPU time on the shared machine
+   * - clear in a gap cycle, or in the cycle of the swap beat behind the gap
+     - BEAMb_DISCARD set, no swap of that beam, LIVE unchanged, SHADOW_BUSY
+       low, AUTO low and HOST_OWNS high three cycles after the clear, the old
+       live bank in LIVE_W, LIVE_SCALE and LIVE_TTD, the whole result in the
+       shadow, and every ``tuser`` bank bit of the beam unchanged. For the late
+       swap also when the clear is in the cycle of the last shadow write, which
+       lies in the gap
+   * - clear one cycle after the swap beat behind the gap
+     - the swap made on its sample (lane 1 for an odd one, lane 0 of that beat
+       for a late swap), SWAP set, LATE set only for the late swap, DISCARD
+       clear, SHADOW_BUSY high three and six cycles after the clear and low
+       nine cycles after it
+   * - rounds without a clear
+     - AUTO high just before the swap beat behind the gap and SWAP and LATE
+       clear four or five cycles before it. LIVE unchanged at s - 1 and s and
+       exchanged from s + 2. SHADOW_BUSY low at s - 1 and s, high at s + 2,
+       3, 5, 6 and 8, and low at s + 9, 11 and 12
+   * - the other beam and the solve
+     - with both beams taking part, beam 0 swaps on time behind the gap at
+       13,240 clocks after the window end in all four on-time rounds and late
+       at 13,165 clocks in all five late rounds. SOLVE_CYCLES reads 13,165,
+       13,167 and 13,231 as specified, and every output sample of both beams
+       matches the model
 
 Covariance estimator unit test
 ------------------------------

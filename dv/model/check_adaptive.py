@@ -38,7 +38,12 @@ CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
 SNAP_PERIOD = 64
 WIN_SNAPS = 256
-STATE_WINDOW = 3  # clocks around a bank or solve event in which reads are not compared
+STATE_WINDOW = 3  # clocks around a solve event in which reads are not compared
+# A swap beat in cycle s is decided in s + 1, and a shadow write taken then still
+# lands in the bank that goes live (Ownership of the shadow). From s + 2 the
+# roles have changed and SHADOW_BUSY reads high up to s + 8.
+SWAP_DECIDE = 1
+SHADOW_BUSY = (2, 8)
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 ABORT_WINDOW = 16
 SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
@@ -86,6 +91,8 @@ TEST_CASES = {
     "adapt_clear_alone": "adapt_i1",
     "adapt_clear_both": "adapt_i1",
     "adapt_clear_swap": "adapt_i1",
+    "adapt_gap_clear": "adapt_i1",
+    "adapt_gap_late": "adapt_i1",
 }
 
 REG = scenario.regmap()
@@ -199,6 +206,7 @@ class BeamState:
         self.banks = [Bank(), Bank()]
         self.live = 0
         self.auto = None  # automatic swap waiting: dict
+        self.pendings = []  # automatic swaps from participation to swap or discard
         self.flips = []  # every expected swap
         # (cycle, shadow or None while the engine owns it, ADAPTIVE) after every change
         self.marks = [(None, Bank(), 0)]
@@ -314,7 +322,7 @@ class Checker:
         self.solves = []
         self.win_end_latch = 0
         self.status_expect = []  # (cycle, status word)
-        self.int_events = []  # (bit, cycle, uncertainty)
+        self.int_events = []  # (bit, cycle, uncertainty, exact port cycle)
         self.int_clears = []  # (cycle, mask)
         self.pending_reads = []
 
@@ -424,11 +432,15 @@ class Checker:
         for b, beam in enumerate(self.beams):
             if beam.auto is not None:
                 beam.auto = None
+            for pending in beam.pendings:
+                close_pending(pending, cycle, ABORT_WINDOW)
             if beam.commit_wait is not None:
                 self.take_commit(b, cycle + ABORT_WINDOW)
 
-    def event(self, bit, cycle, window=STATE_WINDOW):
-        self.int_events.append((bit, cycle, window))
+    def event(self, bit, cycle, window=STATE_WINDOW, exact=False):
+        """A status event. An exact one is the cycle of the port event itself,
+        so the bit cannot be set in a read taken in that cycle or earlier."""
+        self.int_events.append((bit, cycle, window, exact))
 
     def take_commit(self, b, cycle):
         self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, cycle, COMMIT_WINDOW)
@@ -463,6 +475,8 @@ class Checker:
         beam = self.beams[b]
         discard = beam.auto is not None
         beam.auto = None
+        for pending in beam.pendings:
+            close_pending(pending, cycle, 0)
         for solve in self.solves:
             if solve.aborted or not solve.participants or b not in solve.participants:
                 continue
@@ -476,7 +490,7 @@ class Checker:
                 self.leave_shadow(b, solve, cycle, last)
                 self.shorten_solve(solve, cycle)
         if discard:
-            self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, EVENT_DELAY)
+            self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, EVENT_DELAY, exact=True)
 
     def leave_shadow(self, b, solve, cycle, last):
         """Shadow of a beam that leaves a solve in cycle, up to its last write.
@@ -528,7 +542,8 @@ class Checker:
                 self.check(ttd_equal(beam.committed.ttd),
                            f"cycle {cycle}: beam {b} made adaptive with unequal committed TTD")
                 if beam.armed is not None:
-                    self.event(REG["AYB_INT_BEAM0_ARM_CANCEL"] + b, cycle, 24)
+                    self.event(REG["AYB_INT_BEAM0_ARM_CANCEL"] + b, cycle, EVENT_DELAY,
+                               exact=True)
                 beam.armed = None
             if not adaptive and beam.adaptive:
                 self.clear_adaptive(b, cycle)
@@ -560,20 +575,21 @@ class Checker:
                            f"(adaptive {beam.adaptive}) pslverr {err}")
             if err or not access["strb"]:
                 return
-            bank = beam.banks[1 - beam.live]
-            if not full:
-                bank.forget()
-                self.mark(b, cycle)
-                return
-            if offset == REG["AYB_BEAM_SHADOW_SCALE"]:
-                bank.exponent = s6(data)
-                bank.shift = data >> 8 & 0x3F
-            elif offset in (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"]):
-                high = 8 if offset == REG["AYB_BEAM_SHADOW_TTD_HI"] else 0
-                for e in range(8):
-                    bank.ttd[high + e] = data >> (4 * e) & 0xF
-            else:
-                bank.weights[(offset - REG["AYB_BEAM_SHADOW_W"]) // 4] = data
+            banks = [beam.banks[1 - beam.live]]
+            if beam.flips and beam.flips[-1]["cycle"] + SWAP_DECIDE == cycle:
+                banks = [beam.banks[beam.live], beam.flips[-1]["content"]]
+            for bank in banks:
+                if not full:
+                    bank.forget()
+                elif offset == REG["AYB_BEAM_SHADOW_SCALE"]:
+                    bank.exponent = s6(data)
+                    bank.shift = data >> 8 & 0x3F
+                elif offset in (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"]):
+                    high = 8 if offset == REG["AYB_BEAM_SHADOW_TTD_HI"] else 0
+                    for e in range(8):
+                        bank.ttd[high + e] = data >> (4 * e) & 0xF
+                else:
+                    bank.weights[(offset - REG["AYB_BEAM_SHADOW_W"]) // 4] = data
             self.mark(b, cycle)
             return
         if offset == REG["AYB_BEAM_CFG_COMMIT"]:
@@ -685,6 +701,8 @@ class Checker:
                        f"cycle {cycle}, expected position {expected}")
         point = seen if seen is not None else expected
         self.flip(b, cycle, point, "auto", solve=solve, late=point != target)
+        if "pending" in auto:
+            close_pending(auto["pending"], cycle, SWAP_DECIDE)
         beam.auto = None
 
     def flip(self, b, cycle, position, kind, solve=None, late=False):
@@ -694,9 +712,9 @@ class Checker:
                            "late": late, "bank": beam.live,
                            "content": copy.deepcopy(beam.banks[beam.live])})
         self.mark(b, cycle)
-        self.event(REG["AYB_INT_BEAM0_SWAP"] + b, cycle, EVENT_DELAY)
+        self.event(REG["AYB_INT_BEAM0_SWAP"] + b, cycle, EVENT_DELAY, exact=True)
         if late:
-            self.event(REG["AYB_INT_BEAM0_LATE"] + b, cycle, EVENT_DELAY)
+            self.event(REG["AYB_INT_BEAM0_LATE"] + b, cycle, EVENT_DELAY, exact=True)
         if solve is not None:
             self.figure(f"beam {b} swap of solve {solve.number} at position {position}, "
                         f"{cycle - solve.end_cycle} clocks after the window end"
@@ -764,6 +782,9 @@ class Checker:
                     cycle == solve.end_cycle + TAKE_PART:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
                 solve.end_participants = tuple(solve.participants)
+                for b in solve.participants:
+                    self.beams[b].pendings.append({"from": cycle, "auto": None, "to": None,
+                                                   "margin": 0})
                 solve.swap_offset = self.swap_offset
                 solve.done_cycle = solve.end_cycle + SOLVE_CYCLES[solve.end_participants]
             # loading at the read-out start
@@ -812,6 +833,10 @@ class Checker:
             if b == 1 and len(solve.participants) < len(solve.end_participants):
                 ready = solve.done_cycle
             beam.auto = {"solve": solve, "position": target, "ready": ready}
+            opened = [p for p in beam.pendings if p["auto"] is None and p["to"] is None]
+            if opened:
+                opened[-1]["auto"] = beam.auto
+                beam.auto["pending"] = opened[-1]
 
     def finish_solve(self, solve, cycle):
         self.event(REG["AYB_INT_SOLVE_DONE"], cycle)
@@ -1104,22 +1129,25 @@ class Checker:
         """Engine status bits whose events the model times, outside their windows.
 
         The swap, late and discard bits are checked even without an event,
-        because every swap and every discard comes from the model.
+        because every swap and every discard comes from the model. A bit is
+        expected set or clear when every event of it gives a certain answer.
         """
         always = {REG[f"AYB_INT_BEAM0_{name}"] + b for name in ("SWAP", "LATE", "DISCARD")
                   for b in range(2)}
-        for bit in sorted({bit for bit, _, _ in epoch["int_events"]} | always):
+        for bit in sorted({event[0] for event in epoch["int_events"]} | always):
             clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1 and c < cycle]
             since = clears[-1] if clears else -1
-            events = [(c, w) for b, c, w in epoch["int_events"] if b == bit]
+            events = [(c, w, exact) for b, c, w, exact in epoch["int_events"] if b == bit]
             case = f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}"
             if bit == REG["AYB_INT_SOLVE_DONE"]:
-                self.check_solve_done(cycle, seen >> bit & 1, since, events, case)
+                self.check_solve_done(cycle, seen >> bit & 1, since,
+                                      [(c, w) for c, w, _ in events], case)
                 continue
-            if any(abs(c - cycle) <= w or abs(c - since) <= w for c, w in events):
+            states = [event_state(c, w, exact, since, cycle) for c, w, exact in events]
+            if None in states and 1 not in states:
                 continue
-            expected = any(since < c < cycle for c, _ in events)
-            self.check((seen >> bit & 1) == expected, f"{case}, expected {int(expected)}")
+            expected = int(1 in states)
+            self.check((seen >> bit & 1) == expected, f"{case}, expected {expected}")
 
     def check_solve_done(self, cycle, value, since, events, case):
         """SOLVE_DONE against the solve update rule of the specification.
@@ -1143,7 +1171,7 @@ class Checker:
         if offset == REG["AYB_BEAM_STATUS"]:
             self.check_beam_status(b, cycle, seen, beam)
             return
-        if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
+        if any(f["cycle"] + SWAP_DECIDE == cycle for f in beam.flips):
             return
         scale_offset = REG["AYB_BEAM_SHADOW_SCALE"]
         ttd_offsets = (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"])
@@ -1156,7 +1184,7 @@ class Checker:
             base = REG["AYB_BEAM_SHADOW_W"]
             where = "shadow"
         else:
-            flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
+            flips = [f for f in beam.flips if f["cycle"] + SWAP_DECIDE < cycle]
             content = flips[-1]["content"] if flips else Bank()
             base = REG["AYB_BEAM_LIVE_W"]
             scale_offset = REG["AYB_BEAM_LIVE_SCALE"]
@@ -1177,27 +1205,81 @@ class Checker:
                    f"0x{seen:08x}, expected {text} from the model")
 
     def check_beam_status(self, b, cycle, seen, beam):
-        """LIVE, AUTO and HOST_OWNS of BEAM_STATUS away from swaps and mode changes.
+        """LIVE, AUTO, HOST_OWNS and SHADOW_BUSY of BEAM_STATUS.
 
-        A manual beam never has an automatic swap pending, and the host owns
-        the shadow exactly while ADAPTIVE is clear.
+        The host owns the shadow exactly while ADAPTIVE is clear, and a manual
+        beam never has an automatic swap pending. An adaptive beam has one
+        pending from its last shadow write of a solve up to the swap beat, and
+        none outside the span from the cycle after the window-end beat to the
+        swap or discard. LIVE and SHADOW_BUSY follow the swap beats, except in
+        the cycle in which a swap is decided.
         """
         marks = [m for m in beam.marks if m[0] is None or m[0] < cycle]
         adaptive = marks[-1][2]
-        changes = [now[0] for before, now in zip(beam.marks, beam.marks[1:]) if now[2] != before[2]]
-        near_mode = any(abs(c - cycle) <= STATE_WINDOW for c in changes)
         host = seen >> 4 & 1
         self.check(host == (not adaptive), f"beam {b} BEAM_STATUS read in cycle {cycle}: "
                    f"HOST_OWNS {host}, expected {int(not adaptive)}")
-        if not adaptive and not near_mode:
-            self.check(not seen >> 2 & 1, f"beam {b} BEAM_STATUS read in cycle {cycle}: AUTO set "
-                       f"on a manual beam")
-        if any(abs(f["cycle"] - cycle) < STATE_WINDOW + 1 for f in beam.flips):
+        auto = 0 if not adaptive else pending_state(beam.pendings, cycle)
+        if auto is not None:
+            self.check((seen >> 2 & 1) == auto, f"beam {b} BEAM_STATUS read in cycle {cycle}: "
+                       f"AUTO {seen >> 2 & 1}, expected {auto} "
+                       f"({'adaptive' if adaptive else 'manual'})")
+        if any(f["cycle"] + SWAP_DECIDE == cycle for f in beam.flips):
             return
-        flips = [f for f in beam.flips if f["cycle"] + STATE_WINDOW <= cycle]
+        busy = int(any(f["cycle"] + SHADOW_BUSY[0] <= cycle <= f["cycle"] + SHADOW_BUSY[1]
+                       for f in beam.flips))
+        self.check((seen >> 5 & 1) == busy, f"beam {b} BEAM_STATUS read in cycle {cycle}: "
+                   f"SHADOW_BUSY {seen >> 5 & 1}, expected {busy} from the swaps")
+        flips = [f for f in beam.flips if f["cycle"] + SWAP_DECIDE < cycle]
         live = flips[-1]["bank"] if flips else 0
         self.check((seen & 1) == live, f"beam {b} BEAM_STATUS read in cycle {cycle}: LIVE "
                    f"{seen & 1}, expected {live} from the swaps")
+
+
+def close_pending(pending, cycle, margin):
+    if pending["to"] is None:
+        pending["to"] = cycle
+        pending["margin"] = margin
+
+
+def pending_state(pendings, cycle):
+    """AUTO of an adaptive beam: 1, 0 or None where the specification leaves it open.
+
+    A swap is pending for certain after the beam's last shadow write and up to
+    its swap beat. From the participation point to the last write, and in the
+    cycles after a swap or discard given by its margin, either value is allowed.
+    """
+    for pending in pendings:
+        auto = pending["auto"]
+        if auto is not None and auto["ready"] is not None and auto["ready"] < cycle and \
+                (pending["to"] is None or cycle <= pending["to"]):
+            return 1
+    for pending in pendings:
+        if pending["from"] <= cycle and \
+                (pending["to"] is None or cycle <= pending["to"] + pending["margin"]):
+            return None
+    return 0
+
+
+def event_state(c, window, exact, since, cycle):
+    """Whether one event shows in a read of its sticky bit: 1, 0 or None for either.
+
+    The bit is set within window cycles after the event. An exact event is
+    the port event itself, so a read taken in its cycle or earlier cannot show
+    it and a clear taken then cannot remove it. The cycle of any other event
+    is known to within its window on either side.
+    """
+    if exact:
+        if cycle <= c:
+            return 0
+        kept = since <= c
+    else:
+        if cycle < c - window:
+            return 0
+        kept = since < c - window
+    if since > c + window:
+        return 0
+    return 1 if cycle > c + window and kept else None
 
 
 def combine(x_re, x_im, positions, bank):

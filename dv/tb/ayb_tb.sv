@@ -462,6 +462,7 @@ module ayb_tb;
     `include "ayb_tb_regs.svh"
     `include "ayb_tb_directed.svh"
     `include "ayb_tb_meet.svh"
+    `include "ayb_tb_gap.svh"
   endclass
 
   // MAIN

@@ -612,6 +612,8 @@ task automatic run_test(string name);
     "adapt_clear_alone": test_adapt_clear_alone();
     "adapt_clear_both": test_adapt_clear_both();
     "adapt_clear_swap": test_adapt_clear_swap();
+    "adapt_gap_clear": test_adapt_gap_clear();
+    "adapt_gap_late": test_adapt_gap_late();
     default: begin
       bit known;
       run_adaptive_test(name, known);
