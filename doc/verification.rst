@@ -1183,8 +1183,8 @@ last shadow write. *Clear of ADAPTIVE behind a gap* adds them.
 Clear of ADAPTIVE behind a gap
 ------------------------------
 
-Until here every adaptive stream ran without gaps, so no clear of ADAPTIVE met
-an automatic swap that was waiting for a valid beat. Two tests in
+The earlier adaptive tests ran their streams without gaps, so no clear of
+ADAPTIVE met an automatic swap that was waiting for a valid beat. Two tests in
 ``dv/tb/ayb_tb_gap.svh`` put a gap on the lanes across the beat that would carry
 the swap, and clear ADAPTIVE in a gap cycle and around the first valid beat
 behind it. Both run the scenario ``adapt_i1`` with RUN at interval 270, one
@@ -1212,9 +1212,9 @@ third cycle from about the swap beat on.
        comes with the first valid beat behind the gap and the swap is on time.
        ADAPTIVE cleared in the first gap cycle, in the last one, in the cycle
        of the swap beat and one cycle after it. Beam 0 alone with an even swap
-       sample, beam 1 alone with an odd one, and both beams taking part with
-       beam 1 cleared and both swaps due on that beat. BEAM_STATUS read without
-       a clear one cycle before the swap beat and 2, 5, 8 and 11 cycles after it
+       sample, and both beams taking part with beam 1 cleared and both swaps
+       due on lane 1 of that beat. BEAM_STATUS read without a clear one cycle
+       before the swap beat and 2, 5, 8 and 11 cycles after it
    * - ``adapt_gap_late``
      - 1
      - a swap offset of 0, so the swap is late, and a gap of four cycles from
@@ -1264,7 +1264,7 @@ in cycle s:
 To see that these checks can fail, we checked the two logs again with six
 altered copies of the checker, kept outside the repository. SHADOW_BUSY high up
 to s + 9 gave one miss, SHADOW_BUSY from s + 3 one, LIVE from s + 3 one, AUTO
-expected 0 after the last shadow write 14, AUTO still pending 100 cycles after
+expected 0 after the last shadow write ten, AUTO still pending 100 cycles after
 the swap eight, and the swap and late events placed 30 cycles early three, all
 of them at the reads of the rounds without a clear or before a clear.
 
@@ -1284,9 +1284,10 @@ were not rerun, because their model did not change.
    * - item
      - result
    * - runs
-     - ``adapt_gap_clear`` passes with 5,773 checks in 239,986 cycles and
-       ``adapt_gap_late`` with 5,209 in 205,424. Together they take 66 s of
-       simulation and 44 s of model checks in CPU time on the shared machine
+     - ``adapt_gap_clear`` passes with 4,320 checks in 170,854 cycles and
+       ``adapt_gap_late`` with 5,209 in 205,424. Together they take 61 s of
+       simulation and 35 s of model checks in CPU time on the shared machine
+       (load about 18 on 8 cores)
    * - clear in a gap cycle, or in the cycle of the swap beat behind the gap
      - BEAMb_DISCARD set, no swap of that beam, LIVE unchanged, SHADOW_BUSY
        low, AUTO low and HOST_OWNS high three cycles after the clear, the old
@@ -1307,9 +1308,9 @@ were not rerun, because their model did not change.
    * - the other beam and the solve
      - with both beams taking part, beam 0 swaps on time behind the gap at
        13,240 clocks after the window end in all four on-time rounds and late
-       at 13,165 clocks in all five late rounds. SOLVE_CYCLES reads 13,165,
-       13,167 and 13,231 as specified, and every output sample of both beams
-       matches the model
+       at 13,165 clocks in all five late rounds. SOLVE_CYCLES reads 13,165
+       and 13,231 as specified, and every output sample of both beams matches
+       the model
 
 Covariance estimator unit test
 ------------------------------

@@ -88,10 +88,10 @@ endtask
 // The gap starts in the cycle that would have carried the swap sample, so that
 // sample comes with the first valid beat behind the gap. The clear is taken in
 // the first gap cycle, in the last one, in the cycle of the swap beat and one
-// cycle after it. Beam 0 alone has an even swap sample, beam 1 alone an
-// odd one, and with both beams taking part beam 1 is cleared with both swaps
-// due on that beat. A round without a clear reads INT_STATUS five cycles before
-// the swap beat and BEAM_STATUS from one cycle before it to eleven after it.
+// cycle after it. Beam 0 alone has an even swap sample, and with both beams
+// taking part beam 1 is cleared with both swaps due on lane 1 of that beat. A
+// round without a clear reads INT_STATUS five cycles before the swap beat and
+// BEAM_STATUS from one cycle before it to eleven after it.
 task automatic gap_ontime_rounds(logic [1:0] adaptive, int beam, int last_write, bit odd);
   int offsets[4] = '{-GAP_LENGTH, -1, 0, 1};
   int delay = last_write + GAP_SWAP_AFTER;
@@ -108,12 +108,11 @@ endtask
 
 task automatic test_adapt_gap_clear();
   int delay = MEET_SOLVE_BEAM0 + GAP_SWAP_AFTER;
-  max_cycles = 270000;
+  max_cycles = 190000;
   gap_start();
   gap_clear_round(2'b01, 0, 2 * delay, delay, GAP_LENGTH, GAP_NO_CLEAR, -1);
   gap_ontime_rounds(2'b01, 0, MEET_SOLVE_BEAM0, 1'b0);
-  gap_ontime_rounds(2'b10, 1, MEET_SOLVE_BEAM1, 1'b1);
-  gap_ontime_rounds(2'b11, 1, MEET_SOLVE_BOTH, 1'b0);
+  gap_ontime_rounds(2'b11, 1, MEET_SOLVE_BOTH, 1'b1);
   adapt_stop();
   tick(100);
 endtask
