@@ -1285,9 +1285,9 @@ were not rerun, because their model did not change.
      - result
    * - runs
      - ``adapt_gap_clear`` passes with 4,320 checks in 170,854 cycles and
-       ``adapt_gap_late`` with 5,209 in 205,424. Together they take 61 s of
-       simulation and 35 s of model checks in CPU time on the shared machine
-       (load about 18 on 8 cores)
+       ``adapt_gap_late`` with 5,209 in 205,424. Together they took 61 s and
+       68 s of simulation in two runs and 35 s of model checks in CPU time, on
+       the shared machine at a load of about 18 on 8 cores
    * - clear in a gap cycle, or in the cycle of the swap beat behind the gap
      - BEAMb_DISCARD set, no swap of that beam, LIVE unchanged, SHADOW_BUSY
        low, AUTO low and HOST_OWNS high three cycles after the clear, the old

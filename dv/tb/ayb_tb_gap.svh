@@ -70,8 +70,9 @@ task automatic gap_clear_round(logic [1:0] adaptive, int beam, int swap_offset, 
           gap_first,
           gap_first + gap_length - 1,
           beam,
-          offset == GAP_NO_CLEAR ? "stays adaptive" :
-              $sformatf("made manual %0d cycles after the first beat behind the gap", offset)
+          offset == GAP_NO_CLEAR ? "stays adaptive" : $sformatf(
+              "made manual %0d cycles after the first beat behind the gap", offset
+          )
           ));
   tick(40);
   rd_only(AYB_REG_INT_STATUS);
@@ -127,8 +128,13 @@ endtask
 // last write. A round without a clear reads INT_STATUS four cycles before the
 // swap beat and BEAM_STATUS from that beat to twelve cycles after it.
 task automatic gap_late_rounds(logic [1:0] adaptive, int beam, int last_write);
-  int offsets[5] = '{-GAP_LATE_LENGTH + GAP_LATE_BEFORE, -GAP_LATE_LENGTH + GAP_LATE_BEFORE + 1, -1,
-                     0, 1};
+  int offsets[5] = '{
+      -GAP_LATE_LENGTH + GAP_LATE_BEFORE,
+      -GAP_LATE_LENGTH + GAP_LATE_BEFORE + 1,
+      -1,
+      0,
+      1
+  };
   for (int n = 0; n < 5; n++)
     gap_clear_round(adaptive, beam, 0, last_write - GAP_LATE_BEFORE, GAP_LATE_LENGTH, offsets[n]);
 endtask
@@ -136,7 +142,8 @@ endtask
 task automatic test_adapt_gap_late();
   max_cycles = 230000;
   gap_start();
-  gap_clear_round(2'b01, 0, 0, MEET_SOLVE_BEAM0 - GAP_LATE_BEFORE, GAP_LATE_LENGTH, GAP_NO_CLEAR, 0);
+  gap_clear_round(2'b01, 0, 0, MEET_SOLVE_BEAM0 - GAP_LATE_BEFORE, GAP_LATE_LENGTH, GAP_NO_CLEAR,
+                  0);
   gap_late_rounds(2'b01, 0, MEET_SOLVE_BEAM0);
   gap_late_rounds(2'b11, 1, MEET_SOLVE_BOTH);
   adapt_stop();
