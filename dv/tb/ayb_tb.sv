@@ -463,6 +463,7 @@ module ayb_tb;
     `include "ayb_tb_directed.svh"
     `include "ayb_tb_meet.svh"
     `include "ayb_tb_meet_end.svh"
+    `include "ayb_tb_gap.svh"
   endclass
 
   // MAIN
