@@ -38,19 +38,79 @@ module ayb_solver_chk (
 
 endmodule
 
-module ayb_solver_lane_chk (
+module ayb_solver_sched_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic [1:0] lane_bank_re,
-    input logic [1:0] lane_bank_we_res,
-    input logic [1:0] lane_bank_we_load,
-    input logic [7:0] op_ram_addr,
-    input logic [7:0] lane_done_addr,
-    input logic       op_rhs_rd,
-    input logic [5:0] op_rhs_addr,
-    input logic       rhs_we_res,
-    input logic       load_rhs_we
+    input logic       ctl_sweep_start,
+    input logic [6:0] ctl_piv,
+    input logic       ctl_tzg_start,
+    input logic       ctl_back_start,
+    input logic [7:0] seq_done,
+    input logic       back_done
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ayb_fp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int PIPE = AYB_FP_CMSUB_LAT + 1;
+
+  // LANE COMMANDS
+  // These are the assumptions of the schedule proof (formal/ayb_solver_sched_props.sv)
+  // about the solver control. A command waits until every sequencer and the back
+  // substitution have been idle, with no other command, for a whole lane
+  // pipeline, so no result is in flight.
+  wire  [2:0] command = {ctl_sweep_start, ctl_tzg_start, ctl_back_start};
+  logic [4:0] quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet <= '0;
+    end else if (!(&seq_done && back_done) || |command) begin
+      quiet <= '0;
+    end else if (quiet != '1) begin
+      quiet <= quiet + 5'd1;
+    end
+  end
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(command));
+
+  a_command_when_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) |command |-> int'(quiet) >= PIPE);
+
+  a_pivot_moves_with_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(ctl_piv) |-> ctl_sweep_start);
+
+  a_pivot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_piv <= 7'd64);
+
+endmodule
+
+module ayb_solver_lane_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        lane_flush,
+    input logic        op_valid,
+    input logic [12:0] op_tag,
+    input logic        res_valid,
+    input logic [12:0] res_tag,
+    input logic [ 1:0] lane_bank_re,
+    input logic [ 1:0] lane_bank_we_res,
+    input logic [ 1:0] lane_bank_we_load,
+    input logic [ 7:0] op_ram_addr,
+    input logic [ 7:0] lane_done_addr,
+    input logic        op_rhs_rd,
+    input logic [ 5:0] op_rhs_addr,
+    input logic        rhs_we_res,
+    input logic        load_rhs_we
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ayb_fp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int PIPE = AYB_FP_CMSUB_LAT + 1;
 
   // REGISTER-FILE USE
   // One write per bank and cycle, and no read of the word written in that cycle,
@@ -68,6 +128,91 @@ module ayb_solver_lane_chk (
   a_rhs_no_read_of_written_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       (op_rhs_rd && rhs_we_res) |-> (op_rhs_addr != lane_done_addr[5:0]));
+
+  // RESULT TIMING
+  // Every issued operation returns with its tag exactly PIPE cycles later unless
+  // a flush comes in between. The schedule proof takes this as its lane model.
+  logic [PIPE-1:0] issue_line;
+  logic [    12:0] tag_line   [PIPE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_line <= '0;
+    end else if (lane_flush) begin
+      issue_line <= '0;
+    end else begin
+      issue_line <= {issue_line[PIPE-2:0], op_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_line[0] <= op_tag;
+    for (int stage = 1; stage < PIPE; stage++) begin
+      tag_line[stage] <= tag_line[stage-1];
+    end
+  end
+
+  a_result_after_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid == issue_line[PIPE-1]);
+
+  a_result_tag_after_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res_tag == tag_line[PIPE-1]);
+
+endmodule
+
+module ayb_solver_seq_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_flush,
+    input logic [ 6:0] seq_piv,
+    input logic        op_valid,
+    input logic        op_x_rhs,
+    input logic        op_y_ram,
+    input logic [27:0] op_sel
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ayb_fp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int PIPE = AYB_FP_CMSUB_LAT + 1;  // lane pipeline, issue to result
+  localparam logic [2:0] X_A_NXT = 3'd1;
+  localparam logic [2:0] Y_A_CUR_NEG = 3'd0;
+
+  // PIVOT-COLUMN READS
+  // Entry 0 of either pivot column reads as zero, so no issued operation may
+  // take it. The column buffers see the live pivot index, which is seq_piv.
+  wire [5:0] x_offset = op_sel[6:1] - seq_piv[5:0];
+  wire [5:0] y_offset = op_sel[15:10] - seq_piv[5:0] + 6'd1;
+  wire       a_nxt_read = op_valid && !op_x_rhs && op_sel[9:7] == X_A_NXT;
+  wire       a_cur_read = op_valid && !op_y_ram && op_sel[18:16] == Y_A_CUR_NEG;
+
+  a_a_nxt_read_not_pivot :
+  assert property (@(posedge clk) disable iff (!rst_n) a_nxt_read |-> x_offset != 6'd0);
+
+  a_a_cur_read_not_pivot :
+  assert property (@(posedge clk) disable iff (!rst_n) a_cur_read |-> y_offset != 6'd0);
+
+  // PIVOT HOLD
+  // The column buffers place a result by its offset from the pivot index when
+  // it lands, PIPE cycles after its operands were read with the same index.
+  // Mirror the lane's valid pipe, which a flush clears.
+  logic [PIPE-1:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else if (seq_flush) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= {in_flight[PIPE-2:0], op_valid};
+    end
+  end
+
+  wire busy = op_valid || |in_flight;
+
+  a_pivot_holds_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable(seq_piv));
 
 endmodule
 
@@ -235,6 +380,11 @@ bind ayb_solver ayb_solver_chk u_solver_chk (
 bind ayb_solver_lane ayb_solver_lane_chk u_lane_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .lane_flush       (lane_flush),
+    .op_valid         (op_valid),
+    .op_tag           (op_tag),
+    .res_valid        (res_valid),
+    .res_tag          (res_tag),
     .lane_bank_re     (lane_bank_re),
     .lane_bank_we_res (lane_bank_we_res),
     .lane_bank_we_load(lane_bank_we_load),
@@ -257,4 +407,26 @@ bind ayb_solver_colbuf ayb_solver_colbuf_chk u_colbuf_chk (
     .load_a_idx(load_a_idx),
     .back_t_we (back_t_we),
     .back_t_idx(back_t_idx)
+);
+
+bind ayb_solver_seq ayb_solver_seq_chk u_seq_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .seq_flush(seq_flush),
+    .seq_piv  (seq_piv),
+    .op_valid (op_valid),
+    .op_x_rhs (op_x_rhs),
+    .op_y_ram (op_y_ram),
+    .op_sel   (op_sel)
+);
+
+bind ayb_solver ayb_solver_sched_chk u_sched_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ctl_sweep_start(ctl_sweep_start),
+    .ctl_piv        (ctl_piv),
+    .ctl_tzg_start  (ctl_tzg_start),
+    .ctl_back_start (ctl_back_start),
+    .seq_done       (seq_done),
+    .back_done      (back_done)
 );
