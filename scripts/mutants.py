@@ -391,6 +391,14 @@ def prove(name, timeout):
     return False, f"{name} failed"
 
 
+def fired(assertion, log):
+    """The first line that reports the named assertion as failed, or None."""
+    for line in log.read_text(errors="replace").splitlines():
+        if "Assertion failed" in line and re.search(rf"\b{re.escape(assertion)}\b", line):
+            return line.strip()
+    return None
+
+
 def run_row(row, timeout):
     tree, applied = make_tree(row["id"], row)
     if tree is None:
@@ -398,6 +406,15 @@ def run_row(row, timeout):
     code, seconds, log = run_make(tree, row["test"], timeout)
     (tree / "exit_code").write_text(f"{code}\n")
     status, evidence = judge(tree, row["test"], code, log)
+    # A row that names an assertion counts as killed only when that assertion failed.
+    expected = re.match(r"fires (\w+)", row["note"])
+    if expected and status == "killed":
+        line = fired(expected.group(1), log)
+        if line:
+            evidence = line[:160]
+        else:
+            status = "other-kill"
+            evidence = f"{expected.group(1)} did not fire: {evidence}"
     return row, status, evidence, seconds
 
 
@@ -480,6 +497,7 @@ def run(units, ids, jobs, timeout):
 
 
 def main():
+    global WORK, BUILD_JOBS, TABLE
     parser = argparse.ArgumentParser(description="Draw and run the RTL mutants of dv/mutants/mutants.tsv.")
     sub = parser.add_subparsers(dest="command", required=True)
     add = sub.add_parser("draw")
@@ -489,12 +507,15 @@ def main():
     go.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 for the cores over the build jobs")
     go.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one row")
     go.add_argument("--timeout", type=int, default=2400)
+    go.add_argument("--table", default=str(TABLE), help="table of rows, relative to the work tree")
     go.add_argument("ids", nargs="*")
     for command in (add, go):
         command.add_argument("--build", default=str(ROOT / "build"), help="build folder")
     args = parser.parse_args()
-    global WORK, BUILD_JOBS
     WORK = Path(args.build).resolve() / "mutants"
+    if args.command == "run" and (ROOT / args.table).resolve() != TABLE:
+        TABLE = (ROOT / args.table).resolve()
+        WORK = WORK / TABLE.stem
     if args.command == "draw":
         draw(args.per_class)
         return 0

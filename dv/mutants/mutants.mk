@@ -11,3 +11,9 @@ mutants:
 
 mutants-ci:
 	$(MUTANTS_RUN) --units "$(MUTANTS_CI_UNITS)"
+
+# Checker faults, outside CI: each row must make its named assertion fire. One
+# row at a time, so the builds stay at two compile jobs.
+.PHONY: mutants-checkers
+mutants-checkers:
+	$(MUTANTS_RUN) --jobs 1 --table dv/mutants/checker_faults.tsv
