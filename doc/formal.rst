@@ -3,8 +3,9 @@ Formal verification
 
 We prove with SymbiYosys the properties that simulation reaches least easily:
 ownership of the weight banks and of the configuration store, swaps that are
-neither lost nor doubled, one effect per host access, and the hand-over of a
-covariance window to the solver. Each property group has its own ``.sby`` file in
+neither lost nor doubled, one effect per host access, the hand-over of a
+covariance window to the solver, and the lane schedule on which the solver's
+column buffers rely. Each property group has its own ``.sby`` file in
 ``formal/`` and a harness ``formal/<unit>_props.sv``. The harness is bound into
 the real unit RTL at full size, and a small formal top leaves the unit's data
 outputs open so that the wide banks, RAM contents and the MAC datapath drop out of
@@ -25,6 +26,13 @@ Running
 ``$(BUILD)/formal/<name>``, and prints one line per file with its result and run
 time. A failed proof, an undecided induction, a tool error or a run past
 ``FORMAL_TIMEOUT`` (600 s) fails the target.
+
+The lane schedule group (``formal/ayb_solver_sched.sby``) takes minutes, not
+seconds, so ``make formal`` leaves it out and ``make formal-sched`` runs it
+outside CI. It has one proof task per lane (the sequencer's ``LANE`` parameter)
+and one cover task, run two at a time (``FORMAL_SCHED_JOBS``) in
+``$(BUILD)/formal/ayb_solver_sched_<task>``. The target fails like ``make
+formal``, and past ``FORMAL_SLOW_TIMEOUT`` (3,600 s).
 
 Every proof starts with reset asserted, and reset is a free input after the
 first cycle, so it can be asserted in any cycle, also in the middle of a swap, a
@@ -110,8 +118,28 @@ with their group and are proved like the others.
        unless reset is asserted in between. No other ``cov_rd_valid`` is given.
      - PDR
      - pass, 6 s
+   * - ``ayb_solver_sched``, one task per lane (``make formal-sched``)
+     - No issued operation reads entry 0 of either pivot column. The pivot index
+       does not change while an operation of the lane is issued or in the lane
+       pipeline. In T = Z g a lane updates only its own rows of T (index mod 8),
+       and in the back substitution of row i only rows p whose distance
+       (i - p) mod 64 it keeps. No update of T lands in a cycle in which the back
+       substitution writes T. A read of T is of the beam that a reference model
+       shared by all lanes gives. The distance plan gives every distance to one
+       lane at most. So no row of T has two lane writers in a cycle, and all
+       lanes read T of one beam.
+     - PDR, each lane
+     - pass, 1,958 s for the whole target
 
 The whole target ran in 95 s on a shared machine. Run times vary with load.
+
+``make formal-sched`` ran its nine tasks two at a time on the same machine while
+it carried a load of about 20 on 8 cores, so its 1,958 s say little about the
+proof itself. Its cover task (lane 7, bounded cover to depth 60) reaches every
+guarded case of the properties: a read of the next column in the scaling, a
+read of the current column in a matrix update, a T read in T = Z g and one of
+beam 1 in the back substitution, a back-substitution update of T landing, and a
+T write of a later back-substitution step, the last within 52 cycles of reset.
 
 With the mirror checker bound, ``make test-top`` ran ``random_config``,
 ``reset_traffic``, ``reset_alone``, ``reset_solve`` and ``adapt_reset`` (seed 1
@@ -138,6 +166,15 @@ Assumptions
   later, and low in the first five cycles out of reset because the pipeline in
   front of the estimator is reset too. Commands, release and row requests are
   free.
+* Lane schedule: the solver control is replaced by rules on its outputs. It
+  gives at most one lane command per cycle (sweep start, T = Z g start or back
+  substitution start), only after the lane's sequencer and the back
+  substitution have been idle with no command for 12 cycles, changes the pivot
+  index only with a sweep start and keeps it at or below 64. The pivot scaling
+  go, the flush and reset are free. The lane returns each result 12 cycles after
+  issue, and a flush empties it. ``ayb_solver_sched_chk`` asserts the control
+  rules in simulation over all eight lanes, and ``a_result_after_pipe`` and
+  ``a_result_tag_after_pipe`` the lane timing.
 
 Helper assertions
 -----------------
@@ -150,6 +187,12 @@ Helper assertions
   a grant no copy runs and no take is pending.
 * Covariance estimator: PDR finds its own invariant, so none are needed. The
   harness still states that a handed-over window has an empty pass pipeline.
+* Lane schedule: during a sweep the sequencer's latched pivot, range bounds and
+  range masks are those that the pivot index gives, a matrix phase stays inside
+  a non-empty range, the pivot phases run only in the lane that owns the pivot,
+  and the own-row phases stay above it. In T = Z g and the back substitution the
+  sequencer matches the shared reference (step, beam and row) and no scaling is
+  pending.
 
 Findings
 --------
@@ -168,6 +211,17 @@ passes, also with reset asserted again in the middle of a clear.
 
 Not covered
 -----------
+
+* The lane schedule group proves each lane against a reference that all lanes
+  share, and the rules between lanes follow from that and from the distance
+  plan. No model holds two lanes. A model of all eight lanes was also tried,
+  and PDR had not closed the reads of column entries, the T beam and the back
+  substitution timing in 10 minutes, so it is not kept.
+* The lane schedule group leaves out the solver control, whose rules are only
+  simulated, the column buffers themselves, whose inputs are the sequencer
+  outputs and the lane results in the model, and the write unit, whose T writes
+  come after the back substitution and are checked against the lanes only in
+  simulation (``a_t_one_writer_per_row``).
 
 * Data correctness (bank contents, covariance sums, the committed constraint
   RAM word by word) is left to the reference-model tests.

@@ -121,6 +121,13 @@ the units whose own tests pass in this landing. Both targets write
 nor explained. A row is explained when it is ``equivalent``, or when it survives
 with a note that starts with ``waived:``. At most two rows may be waived.
 
+``--table`` runs another table of the same format, in its own folder under
+``build/mutants``. A row whose note reads ``fires <assertion>`` counts as killed
+only when that assertion is reported as failed, and as ``other-kill`` when the
+test fails some other way. ``make mutants-checkers`` runs the checker faults of
+``dv/mutants/checker_faults.tsv`` this way (see *Verification plan*, section
+Column buffer schedule checks). Those rows are not part of the 30.
+
 Equivalent rows
 ---------------
 

@@ -394,7 +394,8 @@ eight entries with a 3-bit local index.
   (j + d) mod 64 of column j, and entry 0 (the pivot row) is not stored. The pair
   of row j + d with index j has distance d or 64 - d, so entry d is written only
   by the lane that keeps that distance, in the sweeps and in the load of column
-  0 alike. A reader subtracts the column's pivot index from the row.
+  0 alike. A reader subtracts the column's pivot index from the row. Entry 0
+  reads as zero, and the schedule never reads it.
 
 Some writes reach entries that no lane owns, and each has its own path:
 
@@ -409,7 +410,9 @@ Some writes reach entries that no lane owns, and each has its own path:
   back-substitution and write units, and the vector of the word's beam stores
   it. This needs two properties of the schedule, which the bound checker
   asserts: no row has two writers in one cycle, and all lanes read T of the same
-  beam in a cycle, because they step through the beams together.
+  beam in a cycle, because they step through the beams together. The lane
+  schedule group of the formal proofs covers both for the lanes and the back
+  substitution.
 
 The read side keeps what the schedule needs. The lanes step through the pairs of
 their own distances each at its own pace, so the n and a operands of a matrix
