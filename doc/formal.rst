@@ -140,6 +140,9 @@ guarded case of the properties: a read of the next column in the scaling, a
 read of the current column in a matrix update, a T read in T = Z g and one of
 beam 1 in the back substitution, a back-substitution update of T landing, and a
 T write of a later back-substitution step, the last within 52 cycles of reset.
+With the fault of checker row A13 (see *Verification plan*) in a copy of the
+sequencer, a bounded check of lane 0 fails the column entry 0 property at step
+16.
 
 With the mirror checker bound, ``make test-top`` ran ``random_config``,
 ``reset_traffic``, ``reset_alone``, ``reset_solve`` and ``adapt_reset`` (seed 1
@@ -222,6 +225,11 @@ Not covered
   outputs and the lane results in the model, and the write unit, whose T writes
   come after the back substitution and are checked against the lanes only in
   simulation (``a_t_one_writer_per_row``).
+* Of the lane schedule properties, only the read of column entry 0 has been
+  broken by a planted fault. A bounded check of lane 7 with the back
+  substitution's step cut by one clock, in a copy of the RTL, found no failure
+  in steps 0 to 51 and was stopped at its 25-minute limit. Whether a deeper run
+  reaches the collision was not tried.
 
 * Data correctness (bank contents, covariance sums, the committed constraint
   RAM word by word) is left to the reference-model tests.

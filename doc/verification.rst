@@ -1365,6 +1365,220 @@ the top level (the three new tests, ``adapt_kseq``, ``adapt_dead``, ``int_engine
 and ``reset_solve`` on seeds 1 and 2) were run again, and all pass. The other
 adaptive tests were not run again on that revision.
 
+Column buffer schedule checks
+-----------------------------
+
+The column buffers place every lane result by its tag alone, and most of their
+entries have one lane as their only writer (*Weight solver*, section Column
+buffers). The schedule that makes this safe is asserted by four checkers in
+``dv/checkers/ayb_solver_chk.sv``. They are bound in every build that holds the
+solver RTL, so they run in ``make test-solver`` and in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - property
+     - checker, bound to
+     - rule
+   * - ``a_column_result_owned``, ``a_column_load_owned``
+     - ``ayb_solver_colbuf_chk``, ``ayb_solver_colbuf``
+     - a pivot-column result, and a load of column 0, comes from the lane that
+       keeps its distance from the pivot
+   * - ``a_row_result_owned``, ``a_gram_result_owned``, ``a_scaled_z_owned``
+     - ``ayb_solver_colbuf_chk``
+     - a diagonal, scaled-row, Gram or scaled-Z result comes from the lane that
+       owns its row (index mod 8, Gram index below 20, zq[c] from lane c)
+   * - ``a_diag_read_owned``, ``a_gram_read_owned``, ``a_z_read_owned``
+     - ``ayb_solver_colbuf_chk``
+     - a lane reads D, the Gram sums and the next Z only in its own rows
+   * - ``a_pivot_row_one_lane``, ``a_pivot_diag_one_lane``
+     - ``ayb_solver_colbuf_chk``
+     - at most one lane per cycle returns a pivot-row result or the diagonal of
+       the next pivot
+   * - ``a_t_one_writer_per_row``
+     - ``ayb_solver_colbuf_chk``
+     - no row of T has two writers in one cycle, counting the lanes and the
+       port of the back-substitution and write units
+   * - ``a_t_read_one_beam``
+     - ``ayb_solver_colbuf_chk``
+     - all lanes that read T in a cycle read the same beam
+   * - ``a_a_nxt_read_not_pivot``, ``a_a_cur_read_not_pivot``
+     - ``ayb_solver_seq_chk``, ``ayb_solver_seq``
+     - no issued operation takes entry 0 of either pivot column, which the
+       buffers return as zero
+   * - ``a_pivot_holds_in_flight``
+     - ``ayb_solver_seq_chk``
+     - the pivot index does not change while an operation of the lane is issued
+       or in the lane pipeline, because the buffers place a result by its offset
+       from the pivot when it lands
+   * - ``a_result_after_pipe``, ``a_result_tag_after_pipe``
+     - ``ayb_solver_lane_chk``, ``ayb_solver_lane``
+     - every issued operation returns with its tag exactly 12 cycles later,
+       unless a flush comes in between
+   * - ``a_one_command``, ``a_command_when_quiet``,
+       ``a_pivot_moves_with_sweep``, ``a_pivot_in_range``
+     - ``ayb_solver_sched_chk``, ``ayb_solver``
+     - the control gives at most one lane command per cycle (sweep, T = Z g or
+       back substitution), only after the sequencers and the back substitution
+       have been idle with no command for 12 cycles, changes the pivot index
+       only with a sweep start and keeps it at or below 64
+
+The last two groups are the lane model and the assumptions of the schedule proof
+(see *Formal verification*).
+
+Checker faults
+~~~~~~~~~~~~~~
+
+Every assertion above but the two of the lane timing has a deliberate test bug
+that must make it fire: a one-line fault in a copy of the RTL, never in the
+product. The rows are kept in
+``dv/mutants/checker_faults.tsv`` in the format of the mutant table, with the
+assertion in the note. ``make mutants-checkers`` runs them outside CI with the
+mutant runner (see *Mutation test*): it runs ``make test-solver`` on the
+unchanged RTL first, then each row in its own copy under
+``build/mutants/checker_faults``, one at a time with two compile jobs. A row
+counts only when its own assertion is reported as failed in the log. Any other
+failure is listed as ``other-kill`` and fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 27 27 26
+
+   * - row
+     - file
+     - old text
+     - new text
+     - assertion, result
+   * - A01
+     - ``ayb_solver_seq.v``
+     - ``tag_idx = seq_range[0] ? mat_t : mat_q;``
+     - ``tag_idx = seq_range[0] ? mat_q : mat_t;``
+     - ``a_column_result_owned``, fires
+   * - A02
+     - ``ayb_solver_load.v``
+     - ``load_a_idx[6*lane+:6] = wr_dist;``
+     - ``load_a_idx[6*lane+:6] = wr_dist + 6'd1;``
+     - ``a_column_load_owned``, fires
+   * - A03
+     - ``ayb_solver_seq.v``
+     - ``tag_idx = acc_idx;``
+     - ``tag_idx = acc_idx + 6'd1;``
+     - ``a_row_result_owned``, fires
+   * - A04
+     - ``ayb_solver_seq.v``
+     - ``tag_idx = {1'b0, gram_e};``
+     - ``tag_idx = {1'b1, gram_e};``
+     - ``a_gram_result_owned``, fires
+   * - A05
+     - ``ayb_solver_seq.v``
+     - ``tag_idx = LANE_ID;``
+     - ``tag_idx = LANE_ID + 6'd1;``
+     - ``a_scaled_z_owned``, fires
+   * - A06
+     - ``ayb_solver_seq.v``
+     - ``tag_aux = (seq_state == ST_A_RHS);``
+     - ``tag_aux = (seq_state != ST_A_RHS);``
+     - ``a_pivot_row_one_lane``, fires
+   * - A07
+     - ``ayb_solver_seq.v``
+     - ``tag_aux = (seq_state == ST_A_DIAG);``
+     - ``tag_aux = (seq_state != ST_A_DIAG);``
+     - ``a_pivot_diag_one_lane``, fires
+   * - A08
+     - ``ayb_solver_seq.v``
+     - ``tag_idx = row_p;``
+     - ``tag_idx = {row_p[5:3], 3'd0};``
+     - ``a_t_one_writer_per_row``, fires
+   * - A09
+     - ``ayb_solver_seq.v``
+     - ``acc_beam = seq_beam;``
+     - ``acc_beam = seq_beam ^ LANE_ID[0];``
+     - ``a_t_read_one_beam``, fires
+   * - A10
+     - ``ayb_solver_seq.v``
+     - ``acc_idx = (seq_state == ST_A_DIAG) ? seq_piv_q[5:0] : row_p;``
+     - ``acc_idx = (seq_state == ST_A_DIAG) ? row_p : seq_piv_q[5:0];``
+     - ``a_diag_read_owned``, fires
+   * - A11
+     - ``ayb_solver_seq.v``
+     - ``acc_idx = {1'b0, gram_e};``
+     - ``acc_idx = {1'b1, gram_e};``
+     - ``a_gram_read_owned``, fires
+   * - A12
+     - ``ayb_solver_seq.v``
+     - ``x_idx = LANE_ID;``
+     - ``x_idx = LANE_ID + 6'd1;``
+     - ``a_z_read_owned``, fires
+   * - A13
+     - ``ayb_solver_seq.v``
+     - ``y_idx = acc_idx;``
+     - ``y_idx = acc_idx - 6'd1;``
+     - ``a_a_cur_read_not_pivot``, fires
+   * - A14
+     - ``ayb_solver_seq.v``
+     - ``x_idx = {seq_scale_row, LANE_ID[2:0]};``
+     - ``x_idx = {seq_scale_row - 3'd1, LANE_ID[2:0]};``
+     - ``a_a_nxt_read_not_pivot``, fires
+   * - A15
+     - ``ayb_solver_ctrl.v``
+     - ``localparam [4:0] DRAIN = 5'd14;``
+     - ``localparam [4:0] DRAIN = 5'd4;``
+     - ``a_pivot_holds_in_flight``, ``a_command_when_quiet`` fired first
+   * - A16
+     - ``ayb_solver_ctrl.v``
+     - ``ctl_drain <= ctl_drain - 5'd1;``
+     - ``ctl_drain <= ctl_drain - 5'd2;``
+     - ``a_command_when_quiet``, fires
+   * - A17
+     - ``ayb_solver_ctrl.v``
+     - ``ctl_gram_clear <= 1'b1;``
+     - ``ctl_tzg_start <= 1'b1;``
+     - ``a_one_command``, fires
+   * - A18
+     - ``ayb_solver_ctrl.v``
+     - ``ctl_advance <= 1'b1;``
+     - ``ctl_piv <= ctl_piv + 7'd1;``
+     - ``a_pivot_moves_with_sweep``, fires
+   * - A19
+     - ``ayb_solver_ctrl.v``
+     - ``if (ctl_piv == N_7) begin``
+     - ``if (ctl_piv == N_7 + 7'd1) begin``
+     - ``a_pivot_in_range``, fires
+   * - A20
+     - ``ayb_solver.v``
+     - ``.seq_piv        (ctl_piv),``
+     - ``.seq_piv        (ctl_piv ^ {6'd0, ctl_scale_go}),``
+     - ``a_pivot_holds_in_flight``, fires
+
+Rows A01 to A08 fire the write-side assertions of the column buffer checker and
+A09 to A12 its read-side ones. A13 to A20 are for the assertions added with
+these rows. A16 is the fault of M03 in the mutant table, which the solver unit
+test already kills, and here it must fire ``a_command_when_quiet``.
+
+A15 does not show ``a_pivot_holds_in_flight``. Its sweep drain of four cycles
+moves the pivot while results of the last sweep are in flight, but the control
+moves the pivot only with a sweep start, so ``a_command_when_quiet`` fails in
+the same cycle and the simulation stops at that first failure. In simulation the
+pivot hold follows from the command rules, because a sequencer's ``seq_done`` is
+low while it issues. A20 shows the assertion alone. It changes the pivot index
+at the sequencers' input for one cycle, when the pivot scaling starts in the
+middle of a sweep, while the control and the column buffers keep the true
+index. A15 stays in the table as it is, so ``make mutants-checkers`` fails on it
+(see *Known issues*). No row has been written for ``a_result_after_pipe`` and
+``a_result_tag_after_pipe``.
+
+We ran the rows with the runner behind ``make mutants-checkers`` in three
+batches: A01 to A10, A11 to A19 and A20. The first was stopped after A10 to make
+room for a top-level build, and A20 was added after the second. The baseline of
+each batch (``make test-solver`` on the unchanged RTL) passed with 193 and 280
+checks. The later batches ran with the checkers as committed, the first before
+the lane timing assertions and the command rule of the quiet count were added.
+``make test-top TB_TESTS=adapt_sinr1:1`` passed with 9,534 checks and no
+assertion, and so did ``adapt_abort``, ``adapt_reset``, ``reset_solve``,
+``abort_engine``, ``adapt_kseq`` and ``adapt_dead`` on seed 1. The other
+top-level tests were not run with these checkers.
+
 Gate-level tests
 ----------------
 
@@ -1440,7 +1654,9 @@ written to ``dropped_binds.txt``. The checkers bound to ``ayb_top``
      - ``ayb_cov_chk``, ``ayb_cov_mirror_chk``
    * - ``ayb_solver``
      - ``adapt_sinr1`` seed 1
-     - ``ayb_solver_chk``, ``ayb_solver_lane_chk``, ``ayb_cfg_store_mirror_chk``
+     - ``ayb_solver_chk``, ``ayb_solver_sched_chk``, ``ayb_solver_lane_chk``,
+       ``ayb_solver_seq_chk``, ``ayb_solver_colbuf_chk``,
+       ``ayb_cfg_store_mirror_chk``
    * - ``ayb_combiner``
      - ``random_config`` seed 1
      - ``ayb_combiner_chk``
