@@ -1430,9 +1430,8 @@ The last two groups are the lane model and the assumptions of the schedule proof
 Checker faults
 ~~~~~~~~~~~~~~
 
-Every assertion above but the two of the lane timing has a deliberate test bug
-that must make it fire: a one-line fault in a copy of the RTL, never in the
-product. The rows are kept in
+Every assertion above has a deliberate test bug that must make it fire: a
+one-line fault in a copy of the RTL, never in the product. The rows are kept in
 ``dv/mutants/checker_faults.tsv`` in the format of the mutant table, with the
 assertion in the note. ``make mutants-checkers`` runs them outside CI with the
 mutant runner (see *Mutation test*): it runs ``make test-solver`` on the
@@ -1550,9 +1549,19 @@ failure is listed as ``other-kill`` and fails the target.
      - ``.seq_piv        (ctl_piv),``
      - ``.seq_piv        (ctl_piv ^ {6'd0, ctl_scale_go}),``
      - ``a_pivot_holds_in_flight``, fires
+   * - A21
+     - ``ayb_solver_lane.v``
+     - ``localparam integer PIPE = AYB_FP_CMSUB_LAT + 1;``
+     - ``localparam integer PIPE = AYB_FP_CMSUB_LAT + 2;``
+     - ``a_result_after_pipe``, fires
+   * - A22
+     - ``ayb_solver_lane.v``
+     - ``lane_tag_pipe[0]   <= op_tag;``
+     - ``lane_tag_pipe[0]   <= op_tag ^ 13'h1000;``
+     - ``a_result_tag_after_pipe``, fires
 
 Rows A01 to A08 fire the write-side assertions of the column buffer checker and
-A09 to A12 its read-side ones. A13 to A20 are for the assertions added with
+A09 to A12 its read-side ones. A13 to A22 are for the assertions added with
 these rows. A16 is the fault of M03 in the mutant table, which the solver unit
 test already kills, and here it must fire ``a_command_when_quiet``.
 
@@ -1565,12 +1574,12 @@ low while it issues. A20 shows the assertion alone. It changes the pivot index
 at the sequencers' input for one cycle, when the pivot scaling starts in the
 middle of a sweep, while the control and the column buffers keep the true
 index. A15 stays in the table as it is, so ``make mutants-checkers`` fails on it
-(see *Known issues*). No row has been written for ``a_result_after_pipe`` and
-``a_result_tag_after_pipe``.
+(see *Known issues*).
 
-We ran the rows with the runner behind ``make mutants-checkers`` in three
-batches: A01 to A10, A11 to A19 and A20. The first was stopped after A10 to make
-room for a top-level build, and A20 was added after the second. The baseline of
+We ran the rows with the runner behind ``make mutants-checkers`` in four
+batches: A01 to A10, A11 to A19, A20, and A21 with A22. The first was stopped
+after A10 to make room for a top-level build, and the rows from A20 on were
+added after the second. 21 of the 22 rows fire their assertion. The baseline of
 each batch (``make test-solver`` on the unchanged RTL) passed with 193 and 280
 checks. The later batches ran with the checkers as committed, the first before
 the lane timing assertions and the command rule of the quiet count were added.
