@@ -218,8 +218,8 @@ Not covered
 * The lane schedule group proves each lane against a reference that all lanes
   share, and the rules between lanes follow from that and from the distance
   plan. No model holds two lanes. A model of all eight lanes was also tried,
-  and PDR had not closed the reads of the current column, the T beam and the back
-  substitution timing in 10 minutes, so it is not kept.
+  and PDR had not closed the reads of the current column, the T beam and the
+  back substitution timing in 10 minutes, so it is not kept.
 * The lane schedule group leaves out the solver control, whose rules are only
   simulated, the column buffers themselves, whose inputs are the sequencer
   outputs and the lane results in the model, and the write unit, whose T writes
