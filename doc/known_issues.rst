@@ -9,7 +9,28 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-No check fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - check
+     - reason
+   * - ``commit-at-idle``
+     - A commit of beam 0 taken three cycles before the end of a solve of both
+       beams, with SINGLE taken one cycle after that end, still reads
+       COMMIT_BUSY 261 cycles after the end and reads it clear 264 cycles after
+       it. The engine is idle only in the cycle in which the solve ends, and
+       *Beam configuration* has a commit that is still waiting when the engine
+       becomes idle take effect within 260 cycles. The new window's solve uses
+       the commit as specified. ``adapt_meet_done_both`` seed 1 prints it as
+       KNOWN.
+   * - ``make mutants-checkers`` row A15
+     - This target runs outside CI. Each of its rows is a deliberate test bug
+       that must make one named assertion fire. Row A15 shortens the sweep
+       drain, which breaks ``a_command_when_quiet`` in the same cycle as the
+       named ``a_pivot_holds_in_flight``, and the simulation stops at the first
+       failure, so the row counts as fired by another assertion. Row A20 shows
+       the pivot hold assertion firing alone.
 
 Missed or unmeasured targets
 ----------------------------
@@ -157,8 +178,9 @@ Weaknesses
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
-  ``round_floor``, whose patterns are fixed, and the tests of meeting points
-  (``meet_reset_hold`` and the ``adapt_meet_*`` tests) on one. Wider seed
+  ``round_floor``, whose patterns are fixed, ``adapt_pivot_last`` and the tests
+  of meeting points (``meet_reset_hold`` and the ``adapt_meet_*`` and
+  ``adapt_gap_*`` tests) on one. Wider seed
   coverage comes only from ``make test-soak``, which is run by hand outside CI.
 * For a clear of ADAPTIVE before a beam's last shadow write, the adaptive
   checker takes the order of the bank writes (the 64 weights, then the scale
@@ -177,23 +199,43 @@ Weaknesses
 * The formal proofs of the weight bank, the configuration store and the
   covariance hand-over prove control properties, not data contents.
 * Each engine meeting point of the interface specification is driven at its
-  exact cycle and on either side of it, but on seed 1 only, and the points at the
-  end of a solve (SINGLE, abort, commit) only with beam 0 solving alone.
-* The column buffers' schedule properties (one writer per T row and cycle, one
-  beam for every lane's T operand, a pivot index that holds while a sweep's
-  results land) are asserted in simulation by the solver checker, not proved
-  formally. No planted fault has shown that the checker's write-side assertions
-  can fire. A pivot-column read at offset 0 returns zero, which the schedule
-  never asks for, and no assertion checks that it never does.
-* A pivot fault at index 63 and a non-finite result in one beam's own solve
-  cannot be reached with plant data at the top level, so they are driven only by
-  the solver unit testbench. That testbench reads internal solver signals to time
-  its phases, and after an abort in the bank writes it checks only that no write
-  follows, not the contents of the half-written bank.
-* No test clears ADAPTIVE in a cycle without a valid beat while an automatic
-  swap waits behind a gap. The adaptive checker compares INT_STATUS reads only
-  more than 24 cycles after an event and bank reads only more than four cycles
-  after a swap, and it checks BEAM_STATUS.AUTO only while a beam is manual.
+  exact cycle and on either side of it, on seed 1 only. The points at the end of
+  a solve (SINGLE, abort, commit) are driven with beam 0 alone and with both
+  beams, not with beam 1 alone.
+* The lane schedule proof (``make formal-sched``) proves each solver lane against
+  a reference shared by all lanes. It replaces the solver control with
+  assumptions that are checked only in simulation (``ayb_solver_sched_chk``), and
+  it leaves out the column buffers themselves and the write unit's T writes. The
+  two rules across lanes (one writer per T row and cycle, one beam for every
+  lane's T operand) follow from the per-lane properties and are not proved in
+  one model. It took 1,958 s on the shared machine, so it runs outside CI. Of
+  its properties, only the one on pivot-column reads at offset 0 has been
+  broken by a planted fault.
+* Gate-level builds of the solver drop the binds of every solver checker,
+  ``ayb_solver_sched_chk``, ``ayb_solver_seq_chk`` and the column buffer checker
+  included, because they look at nets that synthesis renames.
+* A non-finite result in one beam's own solve cannot be reached with plant data
+  at the top level, so it is driven only by the solver unit testbench, which
+  reads internal solver signals to time its phases. A pivot fault at index 63 is
+  reached at the top level only with directed lane data (``adapt_pivot_last``),
+  because the plant model's only exact rank loss, a dead element, faults at the
+  element's first index.
+* After an abort in the bank writes, the adaptive checker accepts either value
+  for a shadow word whose write is scheduled in the abort cycle or the 8 cycles
+  after it, because *Abort* says only that the solve stops within 8 cycles. It
+  takes the cycle of each write from the schedule that it uses for a clear of
+  ADAPTIVE. The runs show the word of the abort cycle written and none after it.
+  ``adapt_abort`` reads its shadows while the beams are adaptive, where the
+  checker compares nothing, so only ``adapt_meet_abort_both`` checks them.
+* The adaptive checker bounds COMMIT_BUSY only for a commit taken with the
+  engine idle. After a commit taken at a configuration point or by an abort it
+  checks only that the bit is set until then.
+* The adaptive checker leaves three reads open where the interface
+  specification gives no cycle: a BEAM_STATUS, live-bank or shadow read taken in
+  the cycle after a swap beat (the specification gives that cycle for shadow
+  writes only), BEAM_STATUS.AUTO of an adaptive beam from the cycle after a
+  window-end beat to its last shadow write, and a sticky INT_STATUS bit in the 24
+  cycles after its event.
 * Hold slack at the fast corner after routing sits at +17 to +22 ps in this
   revision's layouts, under the 25 ps margin to which the clock tree stage
   repairs it, because extraction after routing moves it. No layout has negative
