@@ -57,6 +57,8 @@ simulation models, or by synthesis and layout where the row says so.
 | covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
+| solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
+| solver checker assertions | each can fire | 21 of 22 deliberate checker faults fire their named assertion, row A15 is stopped first by another assertion (see the known issues) | `make mutants-checkers` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see Synthesis | `make synth` |
 | block size before placement | none | 7.0 million cells, 289,457 flops, 33 macros | `make synth` |
@@ -207,6 +209,10 @@ make lint test elab coverage formal mutants-ci
   register file and covariance hand-over.
 - `make mutants-ci`: the mutant table's rows, each applied to a copy of the RTL
   and run against its test.
+- `make formal-sched`: the solver lane schedule proof, one SymbiYosys task per
+  lane, outside CI.
+- `make mutants-checkers`: deliberate checker faults, each of which must make its
+  named assertion fire, outside CI.
 - `make test-soak`: the top-level tests with random stimulus on 20 seeds each
   (`SOAK_SEEDS`, `SOAK_FIRST`), outside CI.
 - `make synth`: synthesis and slow-corner timing on ASAP7 through the OpenROAD flow
