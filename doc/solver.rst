@@ -269,7 +269,12 @@ columns k >= K. The load is off the adaptation path, because a window lasts
 far longer than it. A solve does not start before its load has finished.
 
 While RUN is low and no single window or solve is in flight, the solver reports
-the engine idle, so a commit takes effect at once.
+the engine idle, so a commit takes effect at once. A solve counts as over from
+the second cycle after its last write, when its end has been registered, although
+the write unit and the control need two to four more cycles to return to idle.
+A commit that waited for the solve therefore starts its copy in that cycle, even
+when a SINGLE written in the cycle after the last write starts the next window
+one cycle later.
 
 Participation, abort and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

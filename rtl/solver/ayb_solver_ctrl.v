@@ -108,15 +108,15 @@ module ayb_solver_ctrl (
   reg [ 5:0] ctl_piv_fail_idx;
   reg [ 1:0] ctl_beam_nf;
   reg [ 1:0] ctl_part_q;
+  reg        ctl_ended_q;  // the solve has ended and its write phase runs out
 
   assign ctl_flush = reg_abort;
   wire all_done = &seq_done;
   wire in_solve = (ctl_state >= ST_WAIT_COV);
 
-  // After an abort with RUN kept high no window starts, so the engine counts as
-  // idle and a waiting commit goes ahead.
+  // A waiting commit starts once the solve has ended, or after an abort with RUN kept high.
   assign eng_idle = !ctl_run_armed && !cov_window_active && !ctl_end_pending &&
-      (ctl_state == ST_IDLE || ctl_state == ST_READY);
+      (ctl_state == ST_IDLE || ctl_state == ST_READY || ctl_ended_q);
   assign sol_writing = wr_writing;
   // A clear of ADAPTIVE stops the beam's writes from the next cycle, taken from
   // the registered bit so that no path runs from the APB decode to the bank.
@@ -354,7 +354,6 @@ module ayb_solver_ctrl (
   localparam [3:0] AGE_NO_WRITE = 4'd1;
 
   reg [1:0] ctl_beam_done;  // result of the beam written
-  reg ctl_ended_q;
 
   wire wrote = (ctl_last_write != 32'd0);
   wire [1:0] beam_done = ctl_beam_done | sol_wb_done;
