@@ -1341,6 +1341,55 @@ simulations and checks together.
        both beams), SOLVE_FAULT set, both beams fall back to their quiescent
        sets and swap late at 13,165 and 13,231 clocks, SOLVE_CYCLES 13,231
 
+Commit at a one-cycle idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the third window of ``adapt_meet_done_both``, COMMIT_BUSY still read set 261
+cycles after the solve ended. The solver reported the engine idle only once its
+control was back in its idle state, four cycles after the last write of a solve
+of both beams and six cycles after it with beam 0 alone. A commit that had
+waited for the solve was missed when a SINGLE written one cycle after the end
+started the next window, and it was taken at that window's configuration point
+instead. Its copy then started three cycles too late for the bound of *Beam
+configuration*. The solver now reports the engine idle from the second cycle
+after the last write, once the end of the solve is registered (*Weight solver*,
+section Configuration point and prefetch). The change is confined to
+``ayb_solver_ctrl``, and the adaptive checker holds the COMMIT_BUSY rule
+strictly again.
+
+By our reading of the old RTL, a commit that waited for a solve of beam 0 alone
+took effect 262 cycles after the end even with a long idle, two cycles past the
+bound. No test reads COMMIT_BUSY at the bound in that case, before or after the
+change.
+
+We rebuilt the testbench (``make tb-build``) and ran ``dv/tb/run_tests.py`` with
+three jobs on every ``adapt_meet_*``, ``adapt_commit_*`` and ``adapt_clear_*``
+entry of ``TB_TESTS`` and on ``reset_solve`` (23 runs). All pass with no
+``KNOWN`` check. The streaming and the other adaptive entries were not rerun.
+The solver unit testbench (the ``test-solver`` recipe, compiled with two jobs
+and without the coverage merge) passes its main set (193 checks) and its corner
+set (280 checks). ``make formal`` proves all five groups, although its
+configuration store proof takes ``eng_idle`` as a free input, so the change
+cannot reach it. ``make lint`` and ``make elab`` pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - commit with SINGLE
+     - the commits nine and three cycles before the end, with SINGLE three
+       cycles and one cycle after it, read COMMIT_BUSY clear 261 cycles after
+       the end and are used by the next window. The commit in the cycle in
+       which a solve ends reads set 256 cycles later and clear 261 cycles later
+       (``adapt_meet_done_both``, 3,024 checks)
+   * - control alone, before placement
+     - 1,372 cells, 221 flops, +712 ps at the slow corner, and no new path from
+       an input port to an output port (``make synth SYNTH_TOP=ayb_solver_ctrl``).
+       The RTL before the change gave 1,434 cells, 221 flops and +703 ps. The
+       control has not been laid out again
+
 Covariance estimator unit test
 ------------------------------
 

@@ -52,7 +52,7 @@ TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
 READOUT_START = 142  # LOADING
 
 # Checks that fail on a listed known issue: reported, not counted as failures
-KNOWN_ISSUES = {"commit-at-idle"}
+KNOWN_ISSUES = set()
 
 # Test name to adaptive scenario
 TEST_CASES = {
@@ -1261,13 +1261,9 @@ class Checker:
             return
         case = (f"beam {b} BEAM_STATUS read in cycle {cycle}: COMMIT_BUSY {busy}, expected "
                 f"{expected} after the commit taken in cycle {commit['request']}")
-        if commit["wait"] and not expected:
-            # a commit that waited and was taken when the engine became idle
-            self.check_known("commit-at-idle", busy == expected,
-                             f"{case}, waiting until the engine became idle in cycle "
-                             f"{commit['idle']}")
-        else:
-            self.check(busy == expected, case)
+        if commit["wait"] and commit["idle"] is not None:
+            case += f", waiting until the engine became idle in cycle {commit['idle']}"
+        self.check(busy == expected, case)
 
     def check_beam_status(self, b, cycle, seen, beam):
         """LIVE, AUTO and HOST_OWNS of BEAM_STATUS away from swaps and mode changes.
