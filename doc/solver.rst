@@ -274,7 +274,7 @@ the second cycle after its last write, when its end has been registered, althoug
 the write unit and the control need two to four more cycles to return to idle.
 A commit that waited for the solve therefore starts its copy in that cycle, even
 when a SINGLE written in the cycle after the last write starts the next window
-one cycle later.
+at once.
 
 Participation, abort and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
