@@ -1364,8 +1364,11 @@ change.
 
 We rebuilt the testbench (``make tb-build``) and ran ``dv/tb/run_tests.py`` with
 three jobs on every ``adapt_meet_*``, ``adapt_commit_*`` and ``adapt_clear_*``
-entry of ``TB_TESTS`` and on ``reset_solve`` (23 runs). All pass with no
-``KNOWN`` check. The streaming and the other adaptive entries were not rerun.
+entry of ``TB_TESTS`` and on ``reset_solve`` (23 runs), then on every other
+``adapt_*`` entry and on ``adaptive_rules``, ``int_engine``, ``abort_engine``,
+``reset_solve_both``, ``reset_solve_beam1``, ``meet_arm``, ``meet_preset`` and
+``meet_reset_hold`` (55 runs). All 78 pass with no ``KNOWN`` check. The other
+streaming entries were not rerun.
 The solver unit testbench (the ``test-solver`` recipe, compiled with two jobs
 and without the coverage merge) passes its main set (193 checks) and its corner
 set (280 checks). ``make formal`` proves all five groups, although its
