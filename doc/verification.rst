@@ -1373,7 +1373,8 @@ The solver unit testbench (the ``test-solver`` recipe, compiled with two jobs
 and without the coverage merge) passes its main set (193 checks) and its corner
 set (280 checks). ``make formal`` proves all five groups, although its
 configuration store proof takes ``eng_idle`` as a free input, so the change
-cannot reach it. ``make lint`` and ``make elab`` pass.
+cannot reach it. ``make lint``, ``make elab`` and ``make test-model-adaptive``
+(20,169 checks) pass.
 
 .. list-table::
    :header-rows: 1
