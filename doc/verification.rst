@@ -1284,8 +1284,9 @@ Results
 
 We ran ``dv/tb/run_tests.py`` with three jobs on every ``adapt_*`` entry of
 ``TB_TESTS``, the four new ones included (61 runs), because the checker changed.
-All 61 pass, and one check of ``adapt_meet_done_both`` is KNOWN
-(``commit-at-idle``). The streaming entries were not rerun, apart from
+All 61 pass, and on the RTL of that time one check of ``adapt_meet_done_both``
+was KNOWN (``commit-at-idle``), which the change in *Commit at a one-cycle idle*
+removed. The streaming entries were not rerun, apart from
 ``meet_arm`` and ``meet_reset_hold`` on seed 1, which pass. ``adapt_abort``
 reads its shadows while the beams are adaptive, so the new abort rule of the
 checker compares nothing there.
@@ -1336,12 +1337,66 @@ simulations and checks together.
        end, with SINGLE three cycles after it, reads clear 261 cycles after the
        end and is used by that window. A commit three cycles before the end,
        with SINGLE one cycle after it, is used by that window, but COMMIT_BUSY
-       still reads set 261 cycles after the end and clear 264 cycles after it
-       (KNOWN ``commit-at-idle``)
+       still read set 261 cycles after the end and clear 264 cycles after it
+       on the RTL before the change in *Commit at a one-cycle idle* (KNOWN
+       ``commit-at-idle`` then)
    * - pivot 63
      - SOLVE_STATUS 0x00113F09 (shared fault, NONFINITE, pivot 63, cause 1 on
        both beams), SOLVE_FAULT set, both beams fall back to their quiescent
        sets and swap late at 13,165 and 13,231 clocks, SOLVE_CYCLES 13,231
+
+Commit at a one-cycle idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the third window of ``adapt_meet_done_both``, COMMIT_BUSY still read set 261
+cycles after the solve ended. The solver reported the engine idle only once its
+control was back in its idle state, four cycles after the last write of a solve
+of both beams and six cycles after it with beam 0 alone. A commit that had
+waited for the solve was missed when a SINGLE written one cycle after the end
+started the next window, and it was taken at that window's configuration point
+instead. Its copy then started three cycles too late for the bound of *Beam
+configuration*. The solver now reports the engine idle from the second cycle
+after the last write, once the end of the solve is registered (*Weight solver*,
+section Configuration point and prefetch). The change is confined to
+``ayb_solver_ctrl``, and the adaptive checker holds the COMMIT_BUSY rule
+strictly again.
+
+By our reading of the old RTL, a commit that waited for a solve of beam 0 alone
+took effect 262 cycles after the end even with a long idle, two cycles past the
+bound. No test reads COMMIT_BUSY at the bound in that case, before or after the
+change.
+
+We rebuilt the testbench (``make tb-build``) and ran ``dv/tb/run_tests.py`` with
+three jobs on every ``adapt_meet_*``, ``adapt_commit_*`` and ``adapt_clear_*``
+entry of ``TB_TESTS`` and on ``reset_solve`` (23 runs), then on every other
+``adapt_*`` entry and on ``adaptive_rules``, ``int_engine``, ``abort_engine``,
+``reset_solve_both``, ``reset_solve_beam1``, ``meet_arm``, ``meet_preset`` and
+``meet_reset_hold`` (55 runs). All 78 pass with no ``KNOWN`` check. The other
+streaming entries were not rerun.
+The solver unit testbench (the ``test-solver`` recipe, compiled with two jobs
+and without the coverage merge) passes its main set (193 checks) and its corner
+set (280 checks). ``make formal`` proves all five groups, although its
+configuration store proof takes ``eng_idle`` as a free input, so the change
+cannot reach it. ``make lint``, ``make elab`` and ``make test-model-adaptive``
+(20,169 checks) pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - commit with SINGLE
+     - the commits nine and three cycles before the end, with SINGLE three
+       cycles and one cycle after it, read COMMIT_BUSY clear 261 cycles after
+       the end and are used by the next window. The commit in the cycle in
+       which a solve ends reads set 256 cycles later and clear 261 cycles later
+       (``adapt_meet_done_both``, 3,024 checks)
+   * - control alone, before placement
+     - 1,372 cells, 221 flops, +712 ps at the slow corner, and no new path from
+       an input port to an output port (``make synth SYNTH_TOP=ayb_solver_ctrl``).
+       The RTL before the change gave 1,434 cells, 221 flops and +703 ps. The
+       control has not been laid out again
 
 Clear of ADAPTIVE behind a gap
 ------------------------------
