@@ -15,15 +15,6 @@ Failing checks
 
    * - check
      - reason
-   * - ``commit-at-idle``
-     - A commit of beam 0 taken three cycles before the end of a solve of both
-       beams, with SINGLE taken one cycle after that end, still reads
-       COMMIT_BUSY 261 cycles after the end and reads it clear 264 cycles after
-       it. The engine is idle only in the cycle in which the solve ends, and
-       *Beam configuration* has a commit that is still waiting when the engine
-       becomes idle take effect within 260 cycles. The new window's solve uses
-       the commit as specified. ``adapt_meet_done_both`` seed 1 prints it as
-       KNOWN.
    * - ``make mutants-checkers`` row A15
      - This target runs outside CI. Each of its rows is a deliberate test bug
        that must make one named assertion fire. Row A15 shortens the sweep
@@ -227,6 +218,16 @@ Weaknesses
   ADAPTIVE. The runs show the word of the abort cycle written and none after it.
   ``adapt_abort`` reads its shadows while the beams are adaptive, where the
   checker compares nothing, so only ``adapt_meet_abort_both`` checks them.
+* No test reads COMMIT_BUSY at its bound after a commit that waited for a solve
+  of beam 0 alone. By a reading of the RTL before the solver control reported
+  the engine idle from the registered end of a solve, such a commit took effect
+  262 cycles after the end, two cycles past the bound.
+* The interface specification does not say whether a SINGLE that has been
+  written but whose window has not started makes the engine busy for a commit.
+  The adaptive checker counts it busy from the write, and the solver control
+  from the window's start. With a lane gap of more than about 258 cycles before
+  the start beat, COMMIT_BUSY would clear before the checker expects. No test
+  drives it.
 * The adaptive checker bounds COMMIT_BUSY only for a commit taken with the
   engine idle. After a commit taken at a configuration point or by an abort it
   checks only that the bit is set until then.
