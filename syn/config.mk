@@ -106,10 +106,15 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
 # macros on the platform's grid for blocks.
 ifeq ($(PNR_BLOCK),1)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  # The abstract blocks every layer that the block uses, and the parent's grid
+  # crosses the macro on M6, so a block routes on M5 and below.
+  export MAX_ROUTING_LAYER = M5
 endif
 PNR_MACRO_DIRS := $(foreach macro,$(PNR_MACROS),$(abspath $(WORK_HOME)/..)/$(macro)_block/results/asap7/$(macro)/base)
 ifneq ($(PNR_MACROS),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  # The ring of the grid for blocks needs 1.7 um between core and die.
+  export CORE_MARGIN = 2
   export SYNTH_BLACKBOXES += $(PNR_MACROS)
   export SYNTH_MINIMUM_KEEP_SIZE =
   export ADDITIONAL_LEFS += $(join $(addsuffix /,$(PNR_MACRO_DIRS)),$(addsuffix .lef,$(PNR_MACROS)))
