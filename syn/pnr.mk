@@ -3,7 +3,9 @@
 # design on one module, PNR_TOP=ayb_<unit>, in its own work folder. A reduced
 # size is set with the module's parameters, for example PNR_PARAMS="NUM_ELEM=1".
 # A module that a parent takes as a hard macro is laid out with PNR_BLOCK=1
-# first, and the parent with PNR_MACROS="<module> ...".
+# first, and the parent with PNR_MACROS="<module> ...". A block holds no other
+# block, so a parent names the lowest modules even below an intermediate one
+# (the solver lane takes ayb_fp_mul and ayb_fp_add, not ayb_fp_cmsub).
 PNR_TOP ?= ayb_regs
 PNR_PARAMS ?=
 PNR_BLOCK ?= 0
