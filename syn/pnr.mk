@@ -28,13 +28,28 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile 
   PNR_BLOCK=$(PNR_BLOCK) PNR_MACROS="$(PNR_MACROS)" \
   VERILOG_TOP_PARAMS="$(subst =, ,$(PNR_PARAMS))"
 
+# MACRO INSTANCES
+# The frontend writes every constant of a black box's body as a parameter of
+# its instances, which the timer cannot read. The stitch of make synth drops
+# those lists, so it runs on the parent's netlist before the layout reads it.
+PNR_NETLIST := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base/1_2_yosys.v
+ifneq ($(PNR_MACROS),)
+define PNR_MACRO_NETLIST
+set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) $(PNR_NETLIST) 2>&1 | tee -a $(PNR_WORK)/flow.log
+if grep -q ' #($$' $(PNR_NETLIST); then \
+  STITCH_ABSTRACTS="$(PNR_MACROS)" syn/stitch.sh $(PNR_NETLIST) $(PNR_TOP) $(PNR_NETLIST); fi
+endef
+endif
+
 .PHONY: pnr pnr-synth pnr-clean pnr-report
 # A run picks up where an earlier one in the same folder stopped, so run
 # pnr-clean first after a change of RTL, configuration or SDC.
 pnr:
 	mkdir -p $(PNR_WORK)
 	echo "$(PNR_LAYOUT)" > $(PNR_WORK)/layout.txt
-	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) finish 2>&1 | tee $(PNR_WORK)/flow.log
+	: > $(PNR_WORK)/flow.log
+	$(PNR_MACRO_NETLIST)
+	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) finish 2>&1 | tee -a $(PNR_WORK)/flow.log
 	$(PYTHON) syn/pnr_report.py $(PNR_WORK)
 ifeq ($(PNR_BLOCK),1)
 	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) generate_abstract 2>&1 | tee -a $(PNR_WORK)/flow.log
@@ -45,7 +60,9 @@ endif
 pnr-synth:
 	mkdir -p $(PNR_WORK)
 	echo "$(PNR_LAYOUT)" > $(PNR_WORK)/layout.txt
-	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) synth 2>&1 | tee $(PNR_WORK)/flow.log
+	: > $(PNR_WORK)/flow.log
+	$(PNR_MACRO_NETLIST)
+	set -o pipefail; TMPDIR=/tmp $(PNR_FLOW) synth 2>&1 | tee -a $(PNR_WORK)/flow.log
 	$(PYTHON) -c 'import sys; sys.path.insert(0, "syn"); import pnr_report as r; \
 	  from pathlib import Path; print(r.synth_cells(Path(sys.argv[1]).read_text(), sys.argv[2]), "cells")' \
 	  $(PNR_WORK)/reports/asap7/$(PNR_TOP)/base/synth_stat.txt $(PNR_TOP)
