@@ -113,10 +113,10 @@ repeated sub-modules and its control part where one slice is over the limit.
 | covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
 | covariance estimator | window control `ayb_cov_win` | 411 | +423 | +84 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
 | covariance estimator | `NUM_MAC=1`, with its 13 RAM macros (b) | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
-| weight solver | control `ayb_solver_ctrl` | 1,434 | +602 | +66 | +758 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
+| weight solver | control `ayb_solver_ctrl` | 1,372 | +608 | +67 | +761 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
 | weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
 | weight solver | complex multiply-subtract `ayb_fp_cmsub` (b) | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
-| weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | stopped in detailed routing | | | | no | | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
+| weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | +712 | +80 | +1,297 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
 | weight solver | float adder `ayb_fp_add` as a block | 2,360 | stopped in detailed routing | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
 
 Rows without a note were laid out in this revision from a clean folder, with
@@ -148,8 +148,10 @@ reference pin at both corners after routing.
 | `ayb_cmb_round` | BC | 40 to 42 | +1,530 | +1,750 | +20 | +28 |
 | `ayb_cov_win` | WC | 82 to 89 | +1,193 | +1,223 | +84 | +89 |
 | `ayb_cov_win` | BC | 41 to 44 | +1,544 | +1,547 | +22 | +25 |
-| `ayb_solver_ctrl` | WC | 107 to 115 | +1,212 | +1,413 | +87 | +84 |
-| `ayb_solver_ctrl` | BC | 55 to 59 | +1,538 | +1,628 | +22 | +24 |
+| `ayb_solver_ctrl` | WC | 138 to 149 | +1,154 | +1,424 | +72 | +86 |
+| `ayb_solver_ctrl` | BC | 68 to 72 | +1,511 | +1,632 | +20 | +24 |
+| `ayb_fp_mul` block | WC | 113 to 122 | +712 | +1,659 | +80 | +90 |
+| `ayb_fp_mul` block | BC | 59 to 64 | +1,297 | +1,742 | +22 | +27 |
 | `ayb_solver_seq` | WC | 113 to 127 | +1,252 | +1,609 | +80 | +87 |
 | `ayb_solver_seq` | BC | 53 to 60 | +1,558 | +1,717 | +22 | +25 |
 
