@@ -140,6 +140,10 @@ endif
 ifeq ($(SYNTH_TOP),ayb_cmb_add_level)
   export CORE_UTILIZATION = 8
 endif
+# The solver's write unit has 8,591 ports on 1,875 um2 of cells, so its pins need about 1,200 um of die edge.
+ifeq ($(SYNTH_TOP),ayb_solver_write)
+  export CORE_UTILIZATION = 2
+endif
 # A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
 # only by zero leaves fold away. Kept as their own modules, they are mapped at
 # full size whatever NUM_DOF is.
