@@ -46,48 +46,65 @@ Missed or unmeasured targets
    * - layout of the combiner
      - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
        (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
-       flattened, so it holds the tree's registers but not its adders, and it
-       predates the reference pin of the port delays. The first tree level at
-       full size (``make pnr PNR_TOP=ayb_cmb_add_level
-       PNR_PARAMS="COUNT=128 IN_W=33"``, 30,404 cells) has had two attempts.
-       Every one of its 2,176 flops is loaded straight from an input port. In
-       the first, with port delays from the ideal edge, hold repair stopped at
+       flattened, so it holds the tree's registers but not its adders. The
+       first tree level at full size (``make pnr PNR_TOP=ayb_cmb_add_level
+       PNR_PARAMS="COUNT=128 IN_W=33"``, 30,404 cells) misses after two
+       attempts. Every one of its 2,176 flops is loaded straight from an input
+       port, and its 6,401 ports need a die at 8% utilization. In the first
+       attempt, with port delays from the ideal edge, hold repair stopped at
        the buffer count limit (RSZ-0060) with 42,175 buffers and -298 ps. In
-       the second, with port delays from the reference pin, the worst hold
-       slack after the tree was built was -119 ps, and repair raised it to the
-       25 ps margin with 17,280 buffers and no setup violation. That run was
-       stopped by hand in global routing, to free memory for smaller layouts
-       before the end of the session, so the level has no routed figures yet.
+       the second, with port delays from the reference pin, repair met hold
+       after the clock tree with 17,280 buffers (worst -119 ps before it), and
+       global routing finished with no overflow, no hold violation and
+       +1,015 ps of setup slack at WC on global-route parasitics. That is its
+       best figure. Its detailed routing was killed by the out-of-memory
+       killer at 7.2 GB with two small layouts routing beside it, and again at
+       13.2 GB when it was resumed from global routing with one small layout
+       beside it, 6 minutes into its first iteration at 10%. The level needs
+       more memory for detailed routing than the machine's 24 GB leave beside
+       other work.
    * - layout of the covariance estimator
      - Partly laid out. Its window control passes in this revision and its MAC
        passed before the port delays took the reference pin. At ``NUM_MAC=1``
-       the estimator with its 13 RAM macros synthesizes to 48,764 cells
-       (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"``). Its one attempt,
-       with port delays from the ideal edge and the macros spread over the die,
-       was stopped by hand in clock tree synthesis with 8,884 endpoints failing
-       hold by up to 665 ps after 21,899 hold buffers, nearly all of them flops
-       loaded from input ports. The macros are now kept in a fence at the centre
-       of the core. A floorplan of this configuration placed all 13 macros
-       inside a 222 um square of the 332 um die and built the power grid, but the
-       layout has not been run again, because at about 50,000 cells it needs
-       more time and memory than this session had beside the other layouts.
+       the estimator with its 13 RAM macros synthesizes to 48,764 cells, over
+       the 40,000-cell limit, so it is to be laid out with its MAC and window
+       control as blocks (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"
+       PNR_MACROS="ayb_cov_mac ayb_cov_win"``). Its own logic is then 32,498
+       cells (``make pnr-synth`` with the same arguments). Neither the two
+       blocks nor that layout has been run, because the machine's one large
+       layout slot and its small slots were taken by other layouts in this
+       revision. The one earlier attempt of the flat estimator, with port
+       delays from the ideal edge and the macros spread over the die, was
+       stopped by hand in clock tree synthesis with 8,884 endpoints failing
+       hold by up to 665 ps.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
-       out separately. Its control (``ayb_solver_ctrl``) and sequencer
-       (``ayb_solver_seq``) pass in this revision. Its repeated complex
-       multiply-subtract (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965 cells) was
-       placed and its hold repaired in an earlier revision, but detailed
-       routing was stopped twice by the out-of-memory killer, so it has not been
-       routed. It can instead be laid out from its four float multipliers
-       (``ayb_fp_mul``, 5,765 cells) and four float adders (``ayb_fp_add``,
-       2,360 cells) as hard macros (``PNR_BLOCK=1`` and ``PNR_MACROS``). Both
-       block layouts were started in this revision and stopped in detailed
-       routing, so no abstract exists yet and no parent has been laid out this
-       way. The lane (56,183 cells), configuration store (56,916 with 4
-       macros), load (57,212), Gram (94,705), pivot (47,100), reciprocal square
-       root (40,962) and back-substitution (40,726) units are over the
-       40,000-cell limit and have not been laid out. The column buffers
-       (425,156 cells) and the write unit (17,855) have not been laid out.
+       out separately. Its control (``ayb_solver_ctrl``, laid out again after
+       its last RTL change) and sequencer (``ayb_solver_seq``) pass in this
+       revision, and so does its float multiplier as a block (``make pnr
+       PNR_TOP=ayb_fp_mul PNR_BLOCK=1``), whose abstract is written. The flat
+       complex multiply-subtract (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965
+       cells) misses after two attempts, both killed in detailed routing by the
+       out-of-memory killer in an earlier revision after placement and hold
+       repair. It is to be laid out from four multiplier and four adder blocks
+       (461 cells of its own). The adder block (2,360 cells) waited for a small
+       slot and was not started, so no parent has been laid out from blocks
+       yet. A floorplan of the multiply-subtract from both blocks placed its 8
+       macros and built the power grid. The parts over the limit, with their
+       own logic when their float operators are blocks (``make pnr-synth ...
+       PNR_MACROS=...``), are the lane (56,183 flat, 25,085 own, a large
+       layout), the configuration store (56,916, no sub-modules but its RAMs),
+       the load (57,212 flat, 46,412 own), the Gram unit (94,705 flat, 51,179
+       own), the pivot unit (47,100 flat, 2,795 own), the reciprocal square
+       root (40,962 flat, 2,057 own) and back substitution (40,726 flat,
+       17,658 own). The configuration store, the load and the Gram unit stay
+       above 40,000 cells and are not laid out. The others have not been laid
+       out from blocks. The write unit (17,855 cells) is in the next row. The
+       column buffers (425,156 cells of their own logic) are not laid out, and
+       their synthesis timing stands for them (+1,133 ps at the slow corner
+       before placement, ``make synth SYNTH_TOP=ayb_solver_colbuf``). A
+       parent's timing sees its blocks only through the abstracts' Liberty
+       models.
    * - gate-level test of the solver
      - ``make gate-test-ayb_solver`` has not been run. Its column buffers are
        one module of 425,156 cells after their rework (754,897 before), which

@@ -105,19 +105,24 @@ repeated sub-modules and its control part where one slice is over the limit.
 | pre-steering | `NUM_ELEM=1` (a) | 17,737 | +293 | +81 | +1,130 | +10 | yes | 0 | `make pnr PNR_TOP=ayb_presteer PNR_PARAMS="NUM_ELEM=1"` |
 | element ingest | calibration multiplier `ayb_ingest_cal` | 13,880 | +623 | +78 | +1,248 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_cal` |
 | element ingest | alignment line `ayb_ingest_align` (b) | 18,172 | +599 | +107 | +1,272 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_ingest_align` |
-| combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (a, c) | 15,367 | +670 | +84 | +1,307 | +14 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
+| combiner | one lane `ayb_cmb_lane`, `NUM_DOF=1` (c) | 16,828 | +1,147 | +81 | +1,502 | +19 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_lane PNR_PARAMS="NUM_DOF=1"` |
 | combiner | last adder tree level `ayb_cmb_add_level`, `COUNT=4 IN_W=38` | 1,308 | +1,354 | +74 | +1,600 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"` |
-| combiner | first adder tree level, `COUNT=128 IN_W=33` | 30,404 | hold met after clock tree synthesis, stopped in global routing | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
+| combiner | first adder tree level, `COUNT=128 IN_W=33` (d) | 30,404 | missed after two attempts, best +1,015 ps setup and no hold violation after global routing | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
 | combiner | output rounding `ayb_cmb_round` | 798 | +1,179 | +81 | +1,530 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
-| weight bank | `NUM_DOF=8` (b) | 13,286 | +62 | +106 | +510 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
+| weight bank | `NUM_DOF=8` | 13,286 | +305 | +69 | +626 | +17 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
 | covariance estimator | window control `ayb_cov_win` | 411 | +423 | +84 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
-| covariance estimator | `NUM_MAC=1`, with its 13 RAM macros (b) | 48,764 | not routed, hold repair stopped in clock tree synthesis | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"` |
+| covariance estimator | `NUM_MAC=1` with its 13 RAM macros, MAC and window control as blocks | 32,498 | not run | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"` |
 | weight solver | control `ayb_solver_ctrl` | 1,372 | +608 | +67 | +761 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
 | weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
-| weight solver | complex multiply-subtract `ayb_fp_cmsub` (b) | 32,965 | not routed, detailed routing stopped by the out-of-memory killer | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
 | weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | +712 | +80 | +1,297 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
-| weight solver | float adder `ayb_fp_add` as a block | 2,360 | stopped in detailed routing | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
+| weight solver | float adder `ayb_fp_add` as a block | 2,360 | not run | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
+| weight solver | complex multiply-subtract `ayb_fp_cmsub` flat (e) | 32,965 | missed after two attempts, detailed routing killed for memory | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
+| weight solver | complex multiply-subtract from multiplier and adder blocks | 461 | not run | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | write unit `ayb_solver_write` | 17,855 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
+| weight solver | back substitution, pivot, reciprocal square root, lane from float blocks | 17,658, 2,795, 2,057, 25,085 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | configuration store, load, Gram unit (f) | 56,916, 46,412, 51,179 | not laid out, over the limit | | | | no | | |
+| weight solver | column buffers `ayb_solver_colbuf` (f) | 425,156 | not laid out, +1,133 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_colbuf` |
 
 Rows without a note were laid out in this revision from a clean folder, with
 the present configuration and SDC. The notes mark rows that are not:
@@ -126,9 +131,20 @@ the present configuration and SDC. The notes mark rows that are not:
   hold repair and buffer budget.
 - (b) Laid out before the port delays took the reference pin.
 - (c) Flattened in synthesis, so the tree levels fed only by zero leaves fold
-  away and the layout holds the tree's pipeline registers but not its adders. Its
-  hold was repaired to a 15 ps margin instead of 25, and the run resumed at clock
-  tree synthesis from the placement of its first attempt.
+  away and the layout holds the tree's pipeline registers but not its adders.
+- (d) Hold repair met the 25 ps margin after the clock tree with 17,280
+  buffers, and global routing finished without overflow. Detailed routing was
+  killed by the out-of-memory killer at 7.2 GB and, resumed from global routing,
+  again at 13.2 GB in its first iteration.
+- (e) Placed and hold-repaired in an earlier revision, and killed twice in
+  detailed routing by the out-of-memory killer.
+- (f) Its own logic, outside its float operators and RAMs, stays above the
+  40,000-cell limit, so it is not laid out. The column buffers have no
+  sub-modules and stand with their synthesis timing.
+
+Cells of a part laid out from blocks count its own logic only. The pending rows
+(not run) are the next layouts to run, and `doc/known_issues.rst` gives each
+miss and its best figure.
 
 The port paths of this revision's layouts are below. The insertion delay is the
 clock's arrival at the reference pin, read back from the fastest and the slowest
@@ -154,15 +170,21 @@ reference pin at both corners after routing.
 | `ayb_fp_mul` block | BC | 59 to 64 | +1,297 | +1,742 | +22 | +27 |
 | `ayb_solver_seq` | WC | 113 to 127 | +1,252 | +1,609 | +80 | +87 |
 | `ayb_solver_seq` | BC | 53 to 60 | +1,558 | +1,717 | +22 | +25 |
+| `ayb_wbank` `NUM_DOF=8` | WC | 179 to 193 | +355 | +1,310 | +69 | +86 |
+| `ayb_wbank` `NUM_DOF=8` | BC | 108 to 117 | +1,135 | +1,575 | +17 | +23 |
+| `ayb_cmb_lane` `NUM_DOF=1` | WC | 139 to 153 | +1,147 | +1,662 | +84 | +87 |
+| `ayb_cmb_lane` `NUM_DOF=1` | BC | 84 to 92 | +1,502 | +1,747 | +22 | +26 |
 
 Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in `syn/config.mk` than the 40% default, so
 that the die edge holds every pin: 15% for the register file and the weight bank,
-25% for the covariance estimator and 8% for an adder tree level, whose widest
-instance has 6,401 ports. The layouts ran with `NUM_CORES` of 1 to 4 on a 24 GB
-machine shared with other jobs. Detailed routing of a module of 15,000 to 30,000
-cells took 5 to 10 GB in earlier runs, and several were stopped there by the
-out-of-memory killer.
+25% for the covariance estimator, 8% for an adder tree level, whose widest
+instance has 6,401 ports, and 2% for the solver's write unit (8,591 ports), a
+setting that no layout has tried yet. The layouts ran with `NUM_CORES` of 2 to 4
+on a 24 GB machine shared with other jobs. Detailed routing took 5.2 GB for the
+combiner lane and 8.0 GB for the weight bank (about 2 hours each with two
+threads), and more than 13 GB for the first adder tree level, which was killed
+there by the out-of-memory killer.
 
 Before the port delays took the reference pin, a port's 20 ps minimum delay
 started at the ideal clock edge while the flops it loads saw the tree's whole
@@ -173,18 +195,21 @@ hold slack after the tree was built was -119 ps, and the repair raised it to the
 25 ps margin with 17,280 buffers and left +1,256 ps of setup slack, where the
 earlier attempt stopped at -298 ps after 42,175 buffers. The hold that remains
 comes from the uncertainty, the margin and the skew between each flop and the
-reference flop. The run was stopped in global routing to free memory for the
-smaller layouts, so the level has no routed figures. The misses are in
-`doc/known_issues.rst`.
+reference flop. Global routing then left +1,015 ps of setup slack and no hold
+violation, but detailed routing did not fit in memory, so the level has no
+routed figures. The misses are in `doc/known_issues.rst`.
 
 A module over the cell limit can also be laid out from its sub-modules as hard
 macros. `make pnr PNR_TOP=<sub-module> PNR_BLOCK=1` lays the sub-module out on the
 platform's power grid for blocks and writes its abstract (LEF and a Liberty
 model for each corner). `make pnr PNR_TOP=<module> PNR_MACROS="<sub-module> ..."`
 then takes those sub-modules as black boxes in synthesis and places their
-abstracts as macros. We have prepared this for the solver's complex
-multiply-subtract, from its float multipliers and adders. Their block layouts
-were stopped in detailed routing, so no parent has been laid out this way yet.
+abstracts as macros, and its timing sees them through the abstracts' Liberty
+models. A block routes on M5 and below, so that the parent's grid can cross it
+on M6. A block holds no other block, so a parent names the lowest modules even
+below an intermediate one (the solver lane takes `ayb_fp_mul` and `ayb_fp_add`,
+not `ayb_fp_cmsub`). The float multiplier has passed as a block. No parent has
+been laid out this way yet.
 
 
 ## Build and test
