@@ -99,7 +99,9 @@ Missed or unmeasured targets
        root (40,962 flat, 2,057 own) and back substitution (40,726 flat,
        17,658 own). The configuration store, the load and the Gram unit stay
        above 40,000 cells and are not laid out. The others have not been laid
-       out from blocks. The write unit (17,855 cells) is in the next row. The
+       out from blocks. The write unit (17,855 cells, 8,591 ports) has not been
+       laid out. Its run was queued and not started, and its 2% core
+       utilization was set from its pin count and has not been tried. The
        column buffers (425,156 cells of their own logic) are not laid out, and
        their synthesis timing stands for them (+1,133 ps at the slow corner
        before placement, ``make synth SYNTH_TOP=ayb_solver_colbuf``). A
@@ -159,13 +161,18 @@ Weaknesses
   synchronizer, the register file, the solver's top and its control, which none
   of those parts instantiates. The column buffers, the solver and the top were
   mapped again after the column buffer rework.
-* Five passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
-  line, the combiner lane, the weight bank at ``NUM_DOF=8`` and the covariance
-  MAC) ran before the port delays took the reference pin, three of them also
-  before hold repair moved to ``syn/pnr_hold.tcl``. The README marks them. A
-  clean rerun of the weight bank was started in this revision and stopped in
-  detailed routing, so none of the five has passed with the present
-  configuration.
+* Three passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
+  line and the covariance MAC) ran before the port delays took the reference
+  pin, two of them also before hold repair moved to ``syn/pnr_hold.tcl``. The
+  README marks them. Their reruns were queued in this revision and not started
+  before the session's last layout start. The weight bank at ``NUM_DOF=8`` and
+  the combiner lane at ``NUM_DOF=1`` were laid out again from a clean folder
+  with the present configuration and pass.
+* ``syn/pnr_corners.tcl`` reads the reference pin back from the final SDC with a
+  pattern that stops at the first ``]``, so it records a bracketed hierarchical
+  pin by its prefix only (``g_beam[0``, ``cmb_shift_line[0``). Two different
+  reference pins with the same prefix would pass its one-pin check. The SDCs of
+  this revision's layouts name one full pin on every port delay.
 * Port delays are referenced to one flop of the module, the first that the SDC
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
@@ -178,10 +185,6 @@ Weaknesses
   failed the same way with the column buffers left in RTL
   (``GATE_RESET_RTL.reset="ayb_cmb_prod ayb_solver_colbuf"``). The solver's
   own part is 1.2 million cells in the last ``make synth``.
-* The passing layout of the reduced combiner lane resumed at clock tree synthesis
-  from the placement of its first attempt, after the hold repair margin was
-  changed, and it used the configuration as it stood then. A clean rerun with
-  the present configuration was started and stopped for lack of memory.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
@@ -255,6 +258,7 @@ Weaknesses
   window-end beat to its last shadow write, and a sticky INT_STATUS bit in the 24
   cycles after its event.
 * Hold slack at the fast corner after routing sits at +17 to +22 ps in this
-  revision's layouts, under the 25 ps margin to which the clock tree stage
+  revision's layouts (the weight bank's +17 ps among them), under the 25 ps
+  margin to which the clock tree stage
   repairs it, because extraction after routing moves it. No layout has negative
   hold.
