@@ -259,6 +259,5 @@ Weaknesses
   cycles after its event.
 * Hold slack at the fast corner after routing sits at +17 to +22 ps in this
   revision's layouts (the weight bank's +17 ps among them), under the 25 ps
-  margin to which the clock tree stage
-  repairs it, because extraction after routing moves it. No layout has negative
-  hold.
+  margin to which the clock tree stage repairs it, because extraction after
+  routing moves it. No layout has negative hold.
