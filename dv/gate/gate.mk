@@ -18,6 +18,12 @@ GATE_REPEATED := ayb_cmb_prod ayb_cmb_lane ayb_ingest_cal ayb_ingest_align ayb_c
 GATE_ABSTRACTS = $(sort $(foreach unit,$(SYNTH_UNITS),$(SYNTH_SUBPARTS.$(unit)))) \
   $(SYNTH_UNITS)
 
+# Parts of the solver, each run alone with the rest of the solver in RTL, in the
+# reset check and the top-level test. The sequencer is left out, because each
+# lane's copy has its own LANE value.
+GATE_SOLVER_PARTS := ayb_solver_colbuf ayb_solver_lane ayb_solver_load ayb_solver_gram \
+  ayb_solver_pivot ayb_solver_back ayb_solver_write ayb_cfg_store ayb_solver_ctrl
+
 # netlists and replaced RTL of each unit or part
 gate_netlist = $(SYN_WORK)/results/asap7/$(1)/part/1_2_yosys.v
 gate_parts = $(filter-out $(GATE_RESET_RTL.$(2)),$(SYNTH_SUBPARTS.$(1)) $(1))
@@ -27,8 +33,14 @@ gate_replaced = $(foreach module,$(call gate_parts,$(1),$(2)),$(filter %/$(modul
 # on the platform's cell models.
 GATE_RESET_RTL.reset := ayb_cmb_prod
 
-.PHONY: gate-reset
+# Icarus takes the memory cap of a build (GATE_MEMORY_GB, below) as a limit of
+# its address space. A part that its parent instantiates with parameters
+# (VERILOG_TOP_PARAMS in syn/config.mk) gets them on its netlist's header, and
+# the run fails if the parent sets others, because Icarus refuses an override
+# of a parameter that a module does not declare.
+.PHONY: gate-reset gate-reset-solver-parts
 gate-reset: $(addprefix gate-reset-,$(GATE_UNITS))
+gate-reset-solver-parts: $(addprefix gate-reset-,$(GATE_SOLVER_PARTS))
 
 gate-reset-%:
 	@for netlist in $(foreach part,$(call gate_parts,$*,reset),$(call gate_netlist,$(part))); do \
@@ -37,21 +49,46 @@ gate-reset-%:
 	mkdir -p $(GATE_BUILD)
 	STITCH_ABSTRACTS="$(GATE_ABSTRACTS)" syn/stitch.sh $(GATE_BUILD)/$*.v $* \
 	  $(foreach part,$(call gate_parts,$*,reset),$(call gate_netlist,$(part)))
-	iverilog -g2005 -o $(GATE_BUILD)/reset_$*.vvp -s ayb_gate_reset_tb -I rtl/include \
+	@params="$$($(SYN_FLOW) SYNTH_TOP=$* print-VERILOG_TOP_PARAMS \
+	  | sed -n 's/^VERILOG_TOP_PARAMS: *//p')"; \
+	if [ -n "$$params" ]; then \
+	  echo "parameters of $* on its netlist: $$params"; \
+	  awk -v module=$* -v params="$$params" \
+	    'BEGIN { n = split(params, p, " "); \
+	       for (i = 1; i < n; i += 2) { head = head sep "parameter integer " p[i] " = " p[i + 1]; \
+	         test = test " || " p[i] " != " p[i + 1]; sep = ", " } } \
+	     $$0 ~ "^module " module "\\(" { sub("^module " module, "module " module " #(" head ") "); inside = 1 } \
+	     inside && /^endmodule/ { print "  initial if (0" test ") begin"; \
+	       print "    $$display(\"FAIL: " module " netlist has other parameters\");"; \
+	       print "    $$finish;"; print "  end"; inside = 0 } \
+	     { print }' $(GATE_BUILD)/$*.v > $(GATE_BUILD)/$*.params.v \
+	  && mv $(GATE_BUILD)/$*.params.v $(GATE_BUILD)/$*.v; \
+	  grep -q "^module $* #(" $(GATE_BUILD)/$*.v || { echo "FAIL: no header of $* for its parameters"; exit 1; }; \
+	fi
+	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/reset_$*.build.time \
+	  iverilog -g2005 -o $(GATE_BUILD)/reset_$*.vvp -s ayb_gate_reset_tb -I rtl/include \
 	  dv/gate/ayb_gate_reset_tb.v $(GATE_BUILD)/$*.v \
 	  $(filter-out $(call gate_replaced,$*,reset),$(GATE_RTL)) $(GATE_MACROS) $(GATE_CELLS) \
 	  > $(GATE_BUILD)/reset_$*.build.log 2>&1 \
-	  || { grep -v 'sorry: ifnone' $(GATE_BUILD)/reset_$*.build.log | tail -20; exit 1; }
-	vvp -n $(GATE_BUILD)/reset_$*.vvp > $(GATE_BUILD)/reset_$*.log 2>&1
+	  || { grep -v 'sorry: ifnone' $(GATE_BUILD)/reset_$*.build.log | tail -20; \
+	  echo "FAIL: build of $* failed, or ran past $(GATE_MEMORY_GB) GB"; exit 1; }
+	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/reset_$*.run.time \
+	  vvp -n $(GATE_BUILD)/reset_$*.vvp > $(GATE_BUILD)/reset_$*.log 2>&1 \
+	  || { tail -20 $(GATE_BUILD)/reset_$*.log; \
+	  echo "FAIL: run of $* failed, or ran past $(GATE_MEMORY_GB) GB"; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/reset_$*.build.time $(GATE_BUILD)/reset_$*.run.time
 	@grep -E '^(PASS|FAIL)' $(GATE_BUILD)/reset_$*.log | head -12
 	@grep -q '^PASS' $(GATE_BUILD)/reset_$*.log
 	@! grep -q '^FAIL' $(GATE_BUILD)/reset_$*.log
 
 # TOP-LEVEL TESTS WITH ONE UNIT AS NETLIST
-# Yosys replaces every cell of the netlist by the function of its Liberty model
-# and flattens each module, but keeps the repeated parts as modules of their
-# own. The keep_hierarchy marks of synthesis are cleared first, so a part is
-# flattened into one module. The platform's Verilog cell models are not used here, because in
+# Yosys flattens each module of the netlist down to its standard cells, but
+# keeps the repeated parts as modules of their own. The keep_hierarchy marks of
+# synthesis are cleared first, so a part is flattened into one module. Then
+# dv/gate/cell_functions.py writes each cell as one assignment of its Liberty
+# function, and each flop as one always block. Yosys's own Liberty import takes
+# a cell apart into single gates, about four wires each, and so doubled the
+# peak memory of the build. The platform's Verilog cell models are not used here, because in
 # Verilator 5.052 their flops, built from user-defined primitives, update
 # without the nonblocking delay, so two of them in a row pass data in one clock.
 # Each repeated part is verilated alone into a library (--lib-create), bottom
@@ -80,11 +117,6 @@ GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
 GATE_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -j $(TB_JOBS) ,-j $(GATE_JOBS) ,$(TB_VFLAGS)))
 GATE_TEST_UNITS := ayb_regs ayb_presteer ayb_wbank ayb_ingest ayb_cov ayb_solver ayb_combiner
 
-# Parts of the solver, each run alone with the rest of the solver in RTL. The
-# sequencer is left out, because each lane's copy has its own LANE value.
-GATE_SOLVER_PARTS := ayb_solver_colbuf ayb_solver_lane ayb_solver_load ayb_solver_gram \
-  ayb_solver_pivot ayb_solver_back ayb_solver_write ayb_cfg_store ayb_solver_ctrl
-
 GATE_TEST.ayb_regs := regs_strobe:1
 GATE_TEST.ayb_presteer := random_config:1
 GATE_TEST.ayb_wbank := swap_manual:1
@@ -110,11 +142,14 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	kept="$(filter $(GATE_REPEATED),$(call gate_parts,$*))"; \
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); TMPDIR=/tmp /usr/bin/time -v \
 	  -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
-	  -p "read_liberty -ignore_miss_func $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
+	  -p "read_liberty -lib $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
 	  hierarchy -top $*; setattr -mod -unset keep_hierarchy; \
 	  $${kept:+setattr -mod -set keep_hierarchy 1 $$kept;} flatten; \
-	  hierarchy -top $*; opt_clean -purge; select -assert-none t:*_ASAP7_75t_R; \
-	  write_verilog -noattr $(GATE_BUILD)/$*/$*.flat.v"
+	  hierarchy -top $*; opt_clean -purge; write_verilog -noattr $(GATE_BUILD)/$*/$*.cells.v"
+	/usr/bin/time -v -o $(GATE_BUILD)/$*/functions.time $(PYTHON) dv/gate/cell_functions.py \
+	  --netlist $(GATE_BUILD)/$*/$*.cells.v --output $(GATE_BUILD)/$*/$*.flat.v $(GATE_LIBS)
+	@! grep -q '_ASAP7_75t_R' $(GATE_BUILD)/$*/$*.flat.v \
+	  || { echo "FAIL: standard cells left in $(GATE_BUILD)/$*/$*.flat.v"; exit 1; }
 	mkdir -p $(GATE_BUILD)/$*/blocks
 	awk -v blocks="$(filter $(GATE_REPEATED),$(call gate_parts,$*))" -v dir=$(GATE_BUILD)/$*/blocks \
 	  'BEGIN { n = split(blocks, names, " "); for (i = 1; i <= n; i++) block[names[i]] = 1 } \
@@ -175,6 +210,7 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	    || { echo "FAIL: $$module was compiled into the testbench, not only its library"; exit 1; }; \
 	  echo "$$module: one library, $$(grep -c "^ *$$module " $(GATE_BUILD)/$*/$*.flat.v) instances in its parent module, peak $$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(GATE_BUILD)/$*/blocks/$$module.time) kB"; \
 	done
-	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/build.time
+	@grep -E 'Elapsed|Maximum resident' $(GATE_BUILD)/$*/flatten.time $(GATE_BUILD)/$*/functions.time \
+	  $(GATE_BUILD)/$*/build.time
 	$(PYTHON) -u dv/tb/run_tests.py --bin $(GATE_BUILD)/$*/obj/ayb_tb --out $(GATE_BUILD)/$* \
 	  --jobs 1 --timeout $(GATE_TIMEOUT) --adapt-dir $(ADAPT_DIR) -v $(GATE_TEST.$*)
