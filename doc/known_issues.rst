@@ -107,37 +107,31 @@ Missed or unmeasured targets
        before placement, ``make synth SYNTH_TOP=ayb_solver_colbuf``). A
        parent's timing sees its blocks only through the abstracts' Liberty
        models.
-   * - gate-level test of the solver
-     - ``make gate-test-ayb_solver`` has not been run. Its column buffers are
-       one module of 425,156 cells after their rework (754,897 before), which
-       the top-level build flattens, and the covariance estimator's flat build
-       (564,916 cells) peaked at 9.5 GB with the earlier flow, above the 7 GB
-       cap (``GATE_MEMORY_GB``). Whether the reworked unit fits was not tried.
-       The parts of the solver run one at a time
-       (``make gate-test-solver-parts``), each from a netlist mapped after its
-       own RTL last changed, and every build peaked at 1.6 GB or less. The lane
-       (all eight lanes from one netlist library), the pivot unit and the write
-       unit pass ``adapt_sinr1`` (9,534 checks each) with the earlier column
-       buffers in RTL. The Gram, load and back-substitution units, the
-       configuration store and the control pass it with the reworked column
-       buffers in RTL. The control was mapped alone for this run
-       (``make synth SYNTH_TOP=ayb_solver_ctrl``), because the registered
-       ADAPTIVE clear changed its RTL after its last netlist. The column buffers
-       have not been run. Their netlist of the present RTL came from the last
-       ``make synth`` too late for a build that flattens 425,156 cells. The
-       sequencer is left out of the parts, because each lane's copy has its own
-       ``LANE`` value.
-   * - gate-level tests from earlier netlists
-     - The combiner with all 256 tap products and ingest pass from netlists of
-       the present RTL, each unit's parts verilated once into shared libraries
-       (peaks: Yosys 1.1 GB, libraries 0.9 GB, testbench 0.5 GB). The
-       combiner ran again with the present testbench and RTL. Ingest ran with
-       the testbench and the rest of the block as they stood before the
-       registered ADAPTIVE clear was merged. The register file, weight bank, pre-steering and
-       covariance estimator last passed with the earlier flow, from netlists and
-       a testbench of an earlier revision. The RTL of pre-steering, the weight
-       bank and the covariance estimator is unchanged since, but that of the
-       register file has changed.
+   * - gate-level test of the whole solver
+     - ``make gate-test-ayb_solver`` has not been run. Its netlist joins the
+       column buffers (425,156 cells), the eight lanes and the solver's own
+       part (326,711 cells), and flattening the column buffers alone took
+       3.8 GB, above the 5 GB that a gate-level build may use beside a layout
+       once the rest is added. Every solver part but the sequencer passes
+       ``adapt_sinr1`` (9,534 checks) alone, from a netlist of the present RTL
+       with the rest of the solver in RTL (``make gate-test-solver-parts``).
+       The column buffers' build took 3.1 GB and 30 minutes.
+   * - gate-level reset check of the whole solver
+     - ``make gate-reset-ayb_solver`` has no result. A run with a 16 GB cap and
+       no layout beside it was stopped by hand while Icarus Verilog was still
+       compiling at 8.4 GB, so that it would end within the session, and a
+       stopped run is no pass. Every solver part but the sequencer passes alone
+       (``make gate-reset-solver-parts``), the column buffers at 4.6 GB and the
+       lanes at 4.3 GB.
+   * - gate level of the solver sequencer
+     - The sequencer (``ayb_solver_seq``) has run at gate level in neither
+       check. Each lane's copy has its own ``LANE`` value, so its eight copies
+       are mapped inside the solver's own part, which only the whole-solver
+       runs above would place at gate level.
+   * - gate-level reset check of ingest and the covariance estimator
+     - Not run again from this revision's netlists, because in Icarus Verilog
+       they need about 8 and 6 GB (10 to 14 KB a cell), over the 5 GB cap. Both
+       passed earlier from netlists of their present RTL.
 
 Weaknesses
 ----------
@@ -177,14 +171,15 @@ Weaknesses
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
   alone does not show the insertion delay that the block's own tree will have.
-* ``make gate-reset`` ran from netlists of the present RTL for the top and every
-  unit but the solver. The combiner's tap products stay RTL in this check.
-  The solver (``make gate-reset-ayb_solver``) has no result from its present
-  RTL. We ran it under the 7 GB cap of a build (``ulimit -v``), and Icarus
-  Verilog failed to allocate memory while compiling, at 7.0 GB resident. It
-  failed the same way with the column buffers left in RTL
-  (``GATE_RESET_RTL.reset="ayb_cmb_prod ayb_solver_colbuf"``). The solver's
-  own part is 1.2 million cells in the last ``make synth``.
+* Checkers bound inside a part whose netlist replaces its RTL are dropped from
+  that gate-level build, so, for example, the column buffers' schedule
+  assertions are not checked at gate level. The checkers bound to ``ayb_top``
+  stay.
+* In ``make gate-test`` the register file, weight bank, ingest and covariance
+  estimator passed with Yosys's own Liberty import, before the cells were
+  written as their Liberty functions (``dv/gate/cell_functions.py``), and were
+  not run again with it. The combiner's tap products stay RTL in
+  ``make gate-reset``.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
@@ -222,9 +217,6 @@ Weaknesses
   one model. It took 1,958 s on the shared machine, so it runs outside CI. Of
   its properties, only the one on pivot-column reads at offset 0 has been
   broken by a planted fault.
-* Gate-level builds of the solver drop the binds of every solver checker,
-  ``ayb_solver_sched_chk``, ``ayb_solver_seq_chk`` and the column buffer checker
-  included, because they look at nets that synthesis renames.
 * A non-finite result in one beam's own solve cannot be reached with plant data
   at the top level, so it is driven only by the solver unit testbench, which
   reads internal solver signals to time its phases. A pivot fault at index 63 is

@@ -63,8 +63,8 @@ simulation models, or by synthesis and layout where the row says so.
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see Synthesis | `make synth` |
 | block size before placement | none | 7.0 million cells, 289,457 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
-| one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the combiner with all 256 tap products and ingest (`random_config`, 6,597 checks each) and for the solver's lane, load, Gram, pivot, back-substitution and write units, configuration store and control one at a time (`adapt_sinr1`, 9,534 checks each), every build at most 1.6 GB; passed with the earlier flow from earlier netlists for the register file (`regs_strobe`), weight bank (`swap_manual`), pre-steering (`random_config`) and covariance estimator (`adapt_sinr1`); not run for the whole solver or its column buffers, see the known issues | `make gate-test` |
-| control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, covariance estimator and ingest; no result for the solver, whose build from netlists of the present RTL ran out of memory at the 7 GB cap, see the known issues | `make gate-reset` |
+| one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of the present RTL for the register file (`regs_strobe`, 23,802 checks), weight bank (`swap_manual`, 10,894), pre-steering, ingest and the combiner with all 256 tap products (`random_config`, 6,597 each), and for the covariance estimator and every solver part but the sequencer, column buffers included, one at a time (`adapt_sinr1`, 9,534 each), every build at most 3.8 GB; not run for the whole solver, see the known issues | `make gate-test`, `make gate-test-solver-parts` |
+| control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles of every run from netlists of the present RTL: top, register file, weight bank, pre-steering, combiner with RTL tap products, and every solver part but the sequencer one at a time, every build at most 4.6 GB; ingest and the covariance estimator passed in an earlier run from netlists of their present RTL; no result for the whole solver, see the known issues | `make gate-reset`, `make gate-reset-solver-parts` |
 
 ### Place and route
 
@@ -249,11 +249,15 @@ make lint test elab coverage formal mutants-ci
   output (both TVALIDs and TUSERs, PREADY, PSLVERR, IRQ) checked in every cycle
   from the release of reset, an APB access in the first cycle and streaming beats
   on both beams, outside CI. The combiner's tap products stay RTL.
+  `make gate-reset-solver-parts` runs the solver's parts one at a time with the
+  rest of the solver in RTL.
 - `make gate-test`: after `make synth`, each unit's netlist in turn inside the
   top-level testbench with the rest in RTL, running one top-level test with the
   model's checks (`gate-test-<unit>` for one), outside CI. A repeated part (tap
   product, combiner lane, ingest calibration and alignment line, covariance MAC,
   solver lane) is verilated once into a library that all its instances share.
+  Every standard cell enters the build as its Liberty function
+  (`dv/gate/cell_functions.py`).
   `make gate-test-solver-parts` runs the solver's parts one at a time with the
   rest of the solver in RTL.
 - `make pnr`: place and route of one module through the OpenROAD flow, with
