@@ -110,7 +110,7 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` in the last full run of ``.ci/run``, over the 119
+We ran ``make coverage`` in the last full run of ``.ci/run``, over the 125
 top-level runs and the three unit testbenches. It passed, with all 32 cover
 points hit.
 

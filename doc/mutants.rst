@@ -194,9 +194,11 @@ M24 were proved equivalent again by ``zero_operand.eqy``. M20, which moves the
 Gram entries of a lane, is now stopped by the column buffers' bound checker,
 because a lane may read only its own Gram entries.
 
-The last ``make mutants-ci``, run by ``.ci/run`` in a clean clone after that
-revision and the registered ADAPTIVE clear, killed 28 of the 30 rows and proved
-M21 and M24 equivalent, with no row left unexplained.
+The last ``make mutants-ci``, run by ``.ci/run`` in a clean clone after the
+solver control's change of its idle report and the new column buffer
+assertions, killed 28 of the 30 rows and proved M21 and M24 equivalent, with no
+row left unexplained. The new assertions stop M03 (``a_command_when_quiet``)
+and M07 (``a_a_nxt_read_not_pivot``) in the solver unit testbench.
 
 .. list-table::
    :header-rows: 1

@@ -276,23 +276,25 @@ side, as many as `nproc` allows with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
 The last full run of `.ci/run`, in a clean clone with an empty HOME on an
-8-core machine that a whole-block synthesis and gate-level builds shared, took
-1,670 s (28 minutes) from the first target to the summary, not counting the
-package installs before it. The 2-core figures are estimates from that run, not
-measurements. A target's wall time W and CPU time C (user and system, from the
-shell's `times`) split it into a serial part and a part spread over 8 cores, and
-the same parts on 2 cores give W + 3(C - W)/7. The shared machine inflates both
-figures, by an amount that was not measured.
+8-core machine that a gate-level build shared, took 1,832 s (31 minutes) from
+the first target to the summary, not counting the package installs before it.
+The 2-core figures are estimates from that run, not measurements. A target's
+wall time W and CPU time C (user and system, from the shell's `times`) split it
+into a serial part and a part spread over 8 cores, and the same parts on 2 cores
+give W + 3(C - W)/7. The shared machine inflates both figures, by an amount that
+was not measured. The run before it, on a machine shared with a whole-block
+synthesis, took 1,670 s and 6,852 s of CPU time. Since then six top-level tests,
+new checker assertions and a stricter adaptive checker were added.
 
 | target | wall time, 8 cores | CPU time | estimate, 2 cores |
 | --- | --- | --- | --- |
-| `make lint` | 10 s | 10 s | 10 s |
-| `make test` | 613 s | 2,278 s | 1,327 s |
-| `make elab` | 30 s | 40 s | 34 s |
+| `make lint` | 14 s | 14 s | 14 s |
+| `make test` | 633 s | 2,841 s | 1,579 s |
+| `make elab` | 31 s | 45 s | 37 s |
 | `make coverage` after `make test` | 5 s | 5 s | 5 s |
 | `make formal` | 75 s | 83 s | 78 s |
-| `make mutants-ci` | 937 s | 4,436 s | 2,437 s |
-| total | 1,670 s (28 minutes) | 6,852 s | 3,891 s (65 minutes) |
+| `make mutants-ci` | 1,074 s | 5,034 s | 2,771 s |
+| total | 1,832 s (31 minutes) | 8,022 s | 4,484 s (75 minutes) |
 
 ## Synthesis
 
