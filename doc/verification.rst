@@ -1958,10 +1958,15 @@ Each build goes through these steps in its own folder ``$(BUILD)/gate/<unit>``:
   repeated in the unit (the tap product and the combiner lane, the ingest
   calibration and alignment line, the covariance MAC, the solver lane) has one
   netlist of its own.
-* Yosys reads the ASAP7 Liberty files (RVT, typical corner), replaces every
-  cell by the function that its Liberty model gives, and flattens each module
-  but keeps the repeated ones as modules. The RAM macros are the behavioural
-  models in ``dv/gate``, which use the RTL's own RAM models.
+* Yosys flattens each module down to its standard cells but keeps the repeated
+  ones as modules. ``dv/gate/cell_functions.py`` then writes every cell as one
+  assignment of the function that its ASAP7 Liberty model gives (RVT, typical
+  corner), and every flop as one always block. Yosys's own Liberty import takes
+  a cell apart into single gates and doubled the peak memory of a build. In a
+  one-off check, not kept as a target, Yosys proved the 56 combinational cell
+  types in use equal to its own Liberty import, and a planted change was
+  caught. The two flop types were checked by reading them. The RAM macros are
+  the behavioural models in ``dv/gate``, which use the RTL's own RAM models.
 * Verilator compiles each repeated module once into a library, bottom up, and
   the unit's instances call that one model. Verilator expands every instance of
   a module that it compiles itself, and one combiner lane with its 64 tap
@@ -1969,7 +1974,7 @@ Each build goes through these steps in its own folder ``$(BUILD)/gate/<unit>``:
   compiled into the testbench.
 * Verilator builds the testbench from the unit's netlist, the libraries, the RTL
   of the other units and the checkers, under a memory cap (``GATE_MEMORY_GB``,
-  7 GB) and a time limit of 45 minutes.
+  7 GB by default, 5 GB while a layout runs) and a time limit of 45 minutes.
 * ``dv/tb/run_tests.py`` runs the unit's test and checks its log with the
   model.
 
