@@ -154,7 +154,11 @@ Weaknesses
   time stamps moved forward by hand. That change touched only the reset
   synchronizer, the register file, the solver's top and its control, which none
   of those parts instantiates. The column buffers, the solver and the top were
-  mapped again after the column buffer rework.
+  mapped again after the column buffer rework. The solver control changed after
+  that run (its idle report to the configuration store), so the solver's row
+  and the whole-block figures predate it. The control alone maps to 1,372
+  cells with +712 ps at the slow corner before placement, against 1,434 cells
+  and +703 ps before the change (``make synth SYNTH_TOP=ayb_solver_ctrl``).
 * Three passing layouts (pre-steering at ``NUM_ELEM=1``, the ingest alignment
   line and the covariance MAC) ran before the port delays took the reference
   pin, two of them also before hold repair moved to ``syn/pnr_hold.tcl``. The
