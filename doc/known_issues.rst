@@ -166,11 +166,6 @@ Weaknesses
   before the session's last layout start. The weight bank at ``NUM_DOF=8`` and
   the combiner lane at ``NUM_DOF=1`` were laid out again from a clean folder
   with the present configuration and pass.
-* ``syn/pnr_corners.tcl`` reads the reference pin back from the final SDC with a
-  pattern that stops at the first ``]``, so it records a bracketed hierarchical
-  pin by its prefix only (``g_beam[0``, ``cmb_shift_line[0``). Two different
-  reference pins with the same prefix would pass its one-pin check. The SDCs of
-  this revision's layouts name one full pin on every port delay.
 * Port delays are referenced to one flop of the module, the first that the SDC
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out

@@ -19,7 +19,8 @@ foreach line [split $sdc_text "\n"] {
     continue
   }
   incr port_delays
-  if { [regexp {\-reference_pin \[get_pins \{?([^\]\}]+)\}?\]} $line match pin] } {
+  if { [regexp {\-reference_pin \[get_pins (\{[^\}]+\}|[^\]\s]+)\]} $line match pin] } {
+    set pin [string trim $pin "{}"]
     incr referenced
     if { [lsearch -exact $reference_pins $pin] < 0 } {
       lappend reference_pins $pin
