@@ -412,24 +412,30 @@ A WIN_INTERVAL write moves the next window start, which is still counted from th
 previous start beat. Note that c_j^H w = f_j makes the beam's response to the
 constraint vector c_j equal to conj(f_j).
 
-A solve ends in the cycle that SOLVE_CYCLES counts to (below), which is its last
-shadow write, or the end of its write phase if it writes nothing. SOLVE_DONE is
-set at the end of every solve, also when no beam took part or every result was
-discarded. The cause field of a beam that did not take part reads 0.
-SOLVE_STATUS, SOLVE_CYCLES and INT_STATUS.SOLVE_DONE take the values of a solve
-together, no later than 8 cycles after the cycle that SOLVE_CYCLES counts to
-(below). A read taken in those 8 cycles can return the values before or after
-the solve, and a read taken later returns the new ones. For ENGINE_CTRL.SINGLE
-the solve is in flight up to the cycle before it ends, so a SINGLE taken in the
-cycle in which it ends, or later, starts a window.
+A solve ends in the cycle of its last shadow write, or in the cycle in which its
+write phase ends if it makes no shadow write (see the schedule below). If the
+last beam with writes still to come leaves the solve after its last shadow write
+so far, the solve ends in the cycle of that clear of ADAPTIVE instead. This
+occurs only when beam 1 leaves between the last write of beam 0 and its own
+first write. SOLVE_DONE is set at the end of every solve, also when no beam took
+part or every result was discarded. The cause field of a beam that did not take
+part reads 0. For ENGINE_CTRL.SINGLE the solve is in flight up to the cycle
+before it ends, so a SINGLE taken in the cycle in which it ends, or later, starts
+a window.
+
+SOLVE_STATUS and SOLVE_CYCLES read the values of a solve from the cycle after
+its write phase ends, and INT_STATUS.SOLVE_DONE, SOLVE_FAULT and BEAMb_FAULT
+read set from the cycle after that. An abort taken in a cycle t from the end of
+the solve up to the cycle before its write phase ends brings them forward, to
+cycle t + 2 for the two registers and t + 3 for the status bits.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
-the ports to the cycle of the last shadow write of that solve. With no beam taking
-part it counts to the cycle in which the write phase ends. It is updated when the
-solve ends, and an aborted solve leaves it unchanged. The schedule depends on
-nothing but the beams taking part. The data, faults, LOADING, valid gaps and the
-clock at which the window started do not change it, so every solve gives exactly
-the value of its set:
+the ports to the cycle of the last shadow write of that solve. With no shadow
+write it counts to the cycle in which the write phase ends. An aborted solve
+leaves it unchanged. The schedule depends on nothing but the beams taking part
+and the cycles in which beams leave. The data, faults, LOADING, valid gaps and
+the clock at which the window started do not change it, so every solve in which
+no beam leaves gives exactly the value of its set:
 
 .. list-table::
    :header-rows: 1
@@ -446,20 +452,47 @@ the value of its set:
    * - none
      - 13,106
 
-The bank receives beam 0's weights and scale before beam 1's, so each beam's
-own last shadow write comes at a fixed clock as well. Beam 0's is 13,165 clocks
-after the window-end beat whenever it takes part. Beam 1's is 13,167 clocks when
-it takes part alone and 13,231 clocks with beam 0. These are the clocks at which
-the automatic swap rule compares the scheduled sample with the last write.
+The engine writes the shadows in a write phase that starts in cycle c + 13,101,
+with the window-end beat in cycle c. The phase gives each beam a slot, beam 0
+first. Beam 1's slot starts in the cycle after the last cycle of beam 0's slot,
+and the phase ends two cycles after the last cycle of beam 1's slot. Each write
+fills one shadow word in one cycle, and a read of the shadow taken in the cycle
+after the write returns the new word. If beam b's slot starts in cycle S:
 
-The new weights of a solve are therefore written 13,231 clocks after its
-window-end beat at the latest. A beam that leaves the solve (ADAPTIVE cleared)
-is written no further. The value then lies between that of the beams that stayed
-and that of the set at the window end, or, if no beam stayed but one had been
-written, it is the clock of that last write. A swap holds the shadow writes of
-its beam for a few cycles, but a beam that takes part is swapped only before the
-window-end beat or after its own last write. None of its writes is held, so the
-values above are exact.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - beam b in its slot
+     - shadow writes
+     - last cycle of the slot
+   * - takes part up to cycle S + 64 or later
+     - weight i in cycle S + i (i = 0 to 63), then E, SH and the 16 TTD values
+       together in S + 64
+     - S + 65
+   * - ADAPTIVE cleared in cycle t, with S <= t <= S + 63
+     - weight i in cycle S + i for i = 0 to t - S
+     - t + 2
+   * - does not take part in cycle S (not adaptive at the window end, or
+       ADAPTIVE cleared in S - 1 or earlier)
+     - none
+     - S + 1
+
+When no beam leaves, beam 0's slot runs from c + 13,101 to c + 13,166, and beam
+1's slot starts in c + 13,167, or in c + 13,103 if beam 0 does not take part.
+The last shadow write of beam 0 is then in c + 13,165, and that of beam 1 in
+c + 13,231 with beam 0 and in c + 13,167 alone. The write phase ends in
+c + 13,234 with both beams, c + 13,170 with one of them and c + 13,106 with
+none. These last writes are the cycles at which the automatic swap rule compares
+the scheduled sample with the last write.
+
+A beam that leaves during the write phase shortens it, and beam 1's writes move
+earlier. For example, if ADAPTIVE of beam 0 is cleared in cycle c + 13,120, beam
+0 keeps the new weights 0 to 19, its slot ends in c + 13,122, beam 1 writes its
+weights from c + 13,123 and its scale in c + 13,187, and SOLVE_CYCLES reads
+13,187. A swap holds the shadow writes of its beam for a few cycles, but a beam
+that takes part is swapped only before the window-end beat or after its own last
+write. None of its writes is held, so the schedule is exact.
 
 Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
