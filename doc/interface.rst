@@ -522,8 +522,11 @@ the cycle of the abort or earlier is not discarded. SOLVE_STATUS, SOLVE_CYCLES
 and SOLVE_DONE take its values as usual, and only an automatic swap whose swap
 sample's beat is on the lane ports in the cycle of the abort or later is
 discarded. An abort in the cycle of the last shadow write therefore keeps the
-solve and discards its swap. A shadow that the engine had partly written stays
-partly written and is rewritten by the next solve. ABORT_DONE is set when the
+solve and discards its swap. Engine writes to the shadows stop after the cycle
+of the abort. A shadow write that the schedule in *Solve and result* places in
+the cycle of the abort or earlier is made, and none after it, so an aborted
+solve leaves each shadow with exactly the words scheduled up to the abort. The
+next solve rewrites them. ABORT_DONE is set when the
 engine is idle. A commit that was waiting then takes effect, whatever the value
 of RUN. After an abort no
 window starts until RUN is set again from 0, or SINGLE is written with RUN low.
@@ -1010,7 +1013,8 @@ Requests that meet
      - wait states until the clear or copy ends; order between them is the
        engine's first
    * - abort during a bank write
-     - writes stop, no swap, the live bank stays
+     - the shadow write scheduled in the cycle of the abort is the last one made,
+       no swap follows and the live bank stays
    * - abort in or after the cycle in which a solve ends
      - the solve sets SOLVE_DONE and its status, a swap not yet on the ports is
        discarded
