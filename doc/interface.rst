@@ -230,6 +230,14 @@ The bank of every sample is decided once, when the beat is in the first stage
 (the cycle after it was on the ports), and travels with the sample through TTD
 select, weight select and the output shift. No output sample mixes two banks.
 
+The roles of the banks change in the same way. If the swap beat (the beat that
+carries the swap sample) is on the lane ports in cycle s, the swap is decided in
+cycle s + 1. A read taken in cycle s + 1 or earlier still sees the old roles, so
+LIVE_W, LIVE_SCALE and LIVE_TTD return the bank that stops being live and the
+shadow registers return the bank that goes live. A read taken in cycle s + 2 or
+later sees the new roles. BEAM_STATUS follows the same cycles (see *Beam
+block*).
+
 Manual swaps
 ~~~~~~~~~~~~
 
@@ -892,6 +900,33 @@ Beam b (0 or 1) at 0x1000 (b + 1).
 Every write to CFG_K, CFG_SCALE, CFG_TTD, CFG_F, CFG_QW and CFG_C is refused while
 the beam's COMMIT_BUSY is set.
 
+The fields of BEAM_STATUS read 1 in the cycles given below, counted in the
+cycles in which the reads are taken. A swap beat is on the lane ports in cycle
+s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - reads 1
+   * - LIVE
+     - while bank 1 is live. A swap changes it for reads from cycle s + 2.
+   * - ARMED
+     - from the cycle after an accepted ARM_LO write up to cycle s + 1 of the
+       swap beat that it fires, or up to cycle a + 1 if ADAPTIVE is set in cycle
+       a. An arm written in cycle s + 1 stays pending after that swap.
+   * - AUTO
+     - while an automatic swap is pending
+   * - COMMIT_BUSY
+     - from the cycle after an accepted commit up to the cycle in which the
+       commit takes effect (see *Beam configuration*)
+   * - HOST_OWNS
+     - while ADAPTIVE is clear, from the cycle after the write that clears it up
+       to the cycle of the write that sets it
+   * - SHADOW_BUSY
+     - in cycles s + 2 to s + 8 (see *Ownership of the shadow*)
+
 Interrupts
 ~~~~~~~~~~
 
@@ -965,6 +1000,9 @@ Requests that meet
        cycle c + 9, completing no earlier than c + 10)
    * - host write to the shadow of an adaptive beam
      - refused with PSLVERR, no effect
+   * - read of a bank register or BEAM_STATUS in the cycle after a swap beat
+     - sees the roles before the swap, and a read one cycle later sees the new
+       ones
    * - arm and swap of the same beam in one cycle
      - the swap decided in that cycle uses the index armed before; the new arm is
        pending afterwards for the new shadow
