@@ -902,7 +902,7 @@ the beam's COMMIT_BUSY is set.
 
 The fields of BEAM_STATUS read 1 in the cycles given below, counted in the
 cycles in which the reads are taken. A swap beat is on the lane ports in cycle
-s.
+s, and the window-end beat of a solve in cycle c.
 
 .. list-table::
    :header-rows: 1
@@ -917,7 +917,10 @@ s.
        swap beat that it fires, or up to cycle a + 1 if ADAPTIVE is set in cycle
        a. An arm written in cycle s + 1 stays pending after that swap.
    * - AUTO
-     - while an automatic swap is pending
+     - for a beam that takes part in a solve, from cycle c + 3 up to cycle s + 1
+       of its automatic swap beat. This includes the whole solve, before the
+       beam's last shadow write. After an abort or a clear of ADAPTIVE taken in
+       cycle t, AUTO reads 0 from cycle t + 2.
    * - COMMIT_BUSY
      - from the cycle after an accepted commit up to the cycle in which the
        commit takes effect (see *Beam configuration*)
@@ -926,6 +929,9 @@ s.
        to the cycle of the write that sets it
    * - SHADOW_BUSY
      - in cycles s + 2 to s + 8 (see *Ownership of the shadow*)
+
+A read of AUTO in cycle c + 1 or c + 2 returns the value before the window end,
+which is 0 because the automatic swap of the solve before has been made by then.
 
 Interrupts
 ~~~~~~~~~~
