@@ -936,61 +936,81 @@ which is 0 because the automatic swap of the solve before has been made by then.
 Interrupts
 ~~~~~~~~~~
 
+Each bit of INT_STATUS is set by the event in the table and reads set from the
+cycle in the last column. A write of 1 to the bit taken in the cycle before that
+leaves it set, and one taken in that cycle or later clears it. The ELEM_SAT
+register sets its bits in the same cycles as INT_STATUS.ELEM_SAT.
+
 .. list-table::
    :header-rows: 1
-   :widths: 8 22 70
+   :widths: 8 22 48 22
 
    * - bit
      - name
      - set when
+     - reads set from
    * - 0
      - LANE_MISMATCH
-     - some but not all lane valids are high in a cycle
+     - some but not all lane valids are high in cycle c
+     - c + 2
    * - 1
      - ELEM_SAT
-     - an ingest sample saturates
+     - an ingest sample of the valid beat on the lane ports in cycle c saturates
+     - c + 5
    * - 2, 3
      - BEAM0_OVERFLOW, BEAM1_OVERFLOW
-     - an output sample of the beam saturates
+     - an output sample of the beam saturates, in the beat on the beam ports in
+       cycle o
+     - o + 1
    * - 4, 5
      - BEAM0_SWAP, BEAM1_SWAP
-     - the beam's banks swap
+     - the beam's banks swap, with the swap beat on the lane ports in cycle s
+     - s + 3
    * - 6, 7
      - BEAM0_LATE, BEAM1_LATE
-     - a swap took effect after its index
+     - a swap took effect after its index, swap beat in cycle s
+     - s + 3
    * - 8
      - WINDOW_END
-     - a window ends
+     - a window ends, with the window-end beat on the lane ports in cycle c
+     - c + 3
    * - 9
      - SOLVE_DONE
      - a solve has written its last result
+     - see *Solve and result*
    * - 10
      - SOLVE_FAULT
      - the shared factorization faulted
+     - as SOLVE_DONE
    * - 11, 12
      - BEAM0_FAULT, BEAM1_FAULT
      - the beam's own solve faulted
+     - as SOLVE_DONE
    * - 13, 14
      - BEAM0_DISCARD, BEAM1_DISCARD
-     - a result or automatic swap was discarded because ADAPTIVE was cleared
+     - a result or automatic swap was discarded because ADAPTIVE was cleared in
+       cycle t
+     - t + 3
    * - 15, 16
      - BEAM0_ARM_CANCEL, BEAM1_ARM_CANCEL
-     - a manual arm was cancelled by setting ADAPTIVE
+     - a manual arm was cancelled by setting ADAPTIVE in cycle t
+     - t + 3
    * - 17, 18
      - BEAM0_COMMIT, BEAM1_COMMIT
-     - a commit took effect
+     - a commit took effect in cycle e (see *Beam configuration*)
+     - e + 2
    * - 19
      - ABORT_DONE
-     - an abort has finished
+     - an abort taken in cycle t has finished
+     - t + 4
    * - 20
      - WINDOW_LATE
-     - a window start was deferred behind the read-out
+     - a window start was deferred behind the read-out, to the start beat on
+       the lane ports in cycle s
+     - s + 3
 
-A status bit is set no later than 24 cycles after the port event that causes it.
 BEAMb_DISCARD is set only when a result or an automatic swap was actually
-discarded. ``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero. Writing 1 to a bit of
-INT_STATUS clears it. If the event fires in the same cycle as the clearing write,
-the bit stays set.
+discarded. ``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero.
 
 Requests that meet
 ------------------
@@ -1066,5 +1086,5 @@ Requests that meet
      - ignored before the cycle in which the solve ends, taken from that cycle on
    * - reset during a solve
      - the whole block returns to its reset state
-   * - INT_STATUS clear in the cycle its event fires
+   * - INT_STATUS clear in the cycle before its bit reads set
      - the bit stays set
