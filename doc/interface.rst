@@ -366,23 +366,53 @@ waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
 commit takes effect, any write to that beam's pending configuration is refused with
 PSLVERR, so the committed set is exactly the one that stood at the request.
 
-The engine is idle when no window is due (RUN low, or an abort since RUN was set)
-and no window or solve is in flight. If the engine is idle, the commit starts at
-once and takes effect when its copy into the committed store has finished, 257 to
-260 cycles after the request (up to 520 cycles for a commit requested in the 256
-cycles after reset, while the constraint store is cleared), and COMMIT_BUSY stays
-set until then. A commit that
-is still waiting when the engine becomes idle takes effect then, within 260
-cycles.
 Every solve has a configuration point, after which its constraint load starts.
 It is the cycle of its window's start beat, or the cycle in which the previous
 solve ends (see *Solve and result*) if that is later. A commit accepted in or
 before the cycle of the point is taken by that solve, and the load waits for its
 copy. A commit accepted after the point waits for the next point, or for the
 engine to become idle if that comes first. A solve therefore uses one committed
-configuration throughout. When the commit has taken effect,
-COMMIT_BUSY clears, INT_STATUS.BEAMb_COMMIT is set, and the pending copy equals
-the committed one, so a later partial update changes only the fields it writes.
+configuration throughout.
+
+The engine is idle when no window is due or in flight and no solve is in flight.
+In detail:
+
+* A write that sets RUN makes the engine busy from the next cycle, up to an abort
+  (clearing RUN aborts as well).
+* A solve keeps the engine busy up to its end. The engine is idle again from the
+  cycle after the end of a solve that made a shadow write, and from the cycle of
+  the end of one that made none, unless a window is due or in flight.
+* After an abort taken in cycle t, the engine is idle from cycle t + 1.
+
+A commit takes effect when its copy into the committed store has finished. If
+the copy starts in cycle k, the commit takes effect in cycle k + 256.
+COMMIT_BUSY reads 1 from the cycle after the request up to cycle k + 256 and 0
+from cycle k + 257, and INT_STATUS.BEAMb_COMMIT reads set from k + 258. The
+pending copy then equals the committed one, so a later partial update changes
+only the fields it writes. The copy starts as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - commit
+     - copy starts in cycle k
+   * - accepted in cycle t with the engine idle in t
+     - t + 1
+   * - waiting when the engine becomes idle in cycle x (at the end of a solve
+       or after an abort)
+     - x + 1
+   * - waiting, and taken by the configuration point of a solve whose start
+       beat is on the lane ports in cycle s
+     - s + 4, or F + 3 if the write phase of the solve before ends in a cycle
+       F >= s + 1
+
+A waiting commit starts in the earlier of the cycles that the last two rows
+give, so an abort never delays a copy that a configuration point has started.
+No copy starts before cycle r + 256, with r the first cycle out of reset,
+because the constraint store is cleared in the cycles before it. A commit
+accepted with the engine idle therefore takes effect 257 cycles after the
+request, or in cycle r + 512 at the latest if it was accepted during that clear.
 
 Columns j >= K of C and entries j >= K of f never reach a result.
 
