@@ -379,6 +379,10 @@ In detail:
 
 * A write that sets RUN makes the engine busy from the next cycle, up to an abort
   (clearing RUN aborts as well).
+* A SINGLE does not make the engine busy before its window starts. The engine is
+  busy from the cycle after the window's start beat, so a commit accepted while
+  a SINGLE waits for its start beat, or in the cycle of that beat, is started at
+  once and taken by the solve of that window.
 * A solve keeps the engine busy up to its end. The engine is idle again from the
   cycle after the end of a solve that made a shadow write, and from the cycle of
   the end of one that made none, unless a window is due or in flight.
@@ -1084,6 +1088,10 @@ Requests that meet
      - the beam takes part from the next window end
    * - commit while a solve runs
      - waits for the next configuration point, COMMIT_BUSY set
+   * - commit while a SINGLE waits for its start beat, or in the cycle of that
+       beat
+     - the engine is idle, so the copy starts in the next cycle, and the solve of
+       that window takes the commit
    * - commit after the start beat of a window, with the engine idle before it
      - the solve of that window uses the earlier set, and the commit takes effect
        at the next configuration point or when the engine is idle after the solve
