@@ -230,6 +230,14 @@ The bank of every sample is decided once, when the beat is in the first stage
 (the cycle after it was on the ports), and travels with the sample through TTD
 select, weight select and the output shift. No output sample mixes two banks.
 
+The roles of the banks change in the same way. If the swap beat (the beat that
+carries the swap sample) is on the lane ports in cycle s, the swap is decided in
+cycle s + 1. A read taken in cycle s + 1 or earlier still sees the old roles, so
+LIVE_W, LIVE_SCALE and LIVE_TTD return the bank that stops being live and the
+shadow registers return the bank that goes live. A read taken in cycle s + 2 or
+later sees the new roles. BEAM_STATUS follows the same cycles (see *Beam
+block*).
+
 Manual swaps
 ~~~~~~~~~~~~
 
@@ -358,23 +366,57 @@ waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
 commit takes effect, any write to that beam's pending configuration is refused with
 PSLVERR, so the committed set is exactly the one that stood at the request.
 
-The engine is idle when no window is due (RUN low, or an abort since RUN was set)
-and no window or solve is in flight. If the engine is idle, the commit starts at
-once and takes effect when its copy into the committed store has finished, 257 to
-260 cycles after the request (up to 520 cycles for a commit requested in the 256
-cycles after reset, while the constraint store is cleared), and COMMIT_BUSY stays
-set until then. A commit that
-is still waiting when the engine becomes idle takes effect then, within 260
-cycles.
 Every solve has a configuration point, after which its constraint load starts.
 It is the cycle of its window's start beat, or the cycle in which the previous
 solve ends (see *Solve and result*) if that is later. A commit accepted in or
 before the cycle of the point is taken by that solve, and the load waits for its
 copy. A commit accepted after the point waits for the next point, or for the
 engine to become idle if that comes first. A solve therefore uses one committed
-configuration throughout. When the commit has taken effect,
-COMMIT_BUSY clears, INT_STATUS.BEAMb_COMMIT is set, and the pending copy equals
-the committed one, so a later partial update changes only the fields it writes.
+configuration throughout.
+
+The engine is idle when no window is due or in flight and no solve is in flight.
+In detail:
+
+* A write that sets RUN makes the engine busy from the next cycle, up to an abort
+  (clearing RUN aborts as well).
+* A SINGLE does not make the engine busy before its window starts. The engine is
+  busy from the cycle after the window's start beat, so a commit accepted while
+  a SINGLE waits for its start beat, or in the cycle of that beat, is started at
+  once and taken by the solve of that window.
+* A solve keeps the engine busy up to its end. The engine is idle again from the
+  cycle after the end of a solve that made a shadow write, and from the cycle of
+  the end of one that made none, unless a window is due or in flight.
+* After an abort taken in cycle t, the engine is idle from cycle t + 1.
+
+A commit takes effect when its copy into the committed store has finished. If
+the copy starts in cycle k, the commit takes effect in cycle k + 256.
+COMMIT_BUSY reads 1 from the cycle after the request up to cycle k + 256 and 0
+from cycle k + 257, and INT_STATUS.BEAMb_COMMIT reads set from k + 258. The
+pending copy then equals the committed one, so a later partial update changes
+only the fields it writes. The copy starts as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - commit
+     - copy starts in cycle k
+   * - accepted in cycle t with the engine idle in t
+     - t + 1
+   * - waiting when the engine becomes idle in cycle x (at the end of a solve
+       or after an abort)
+     - x + 1
+   * - waiting, and taken by the configuration point of a solve whose start
+       beat is on the lane ports in cycle s
+     - s + 4, or F + 3 if the write phase of the solve before ends in a cycle
+       F >= s + 1
+
+A waiting commit starts in the earlier of the cycles that the last two rows
+give, so an abort never delays a copy that a configuration point has started.
+No copy starts before cycle r + 256, with r the first cycle out of reset,
+because the constraint store is cleared in the cycles before it. A commit
+accepted with the engine idle therefore takes effect 257 cycles after the
+request, or in cycle r + 512 at the latest if it was accepted during that clear.
 
 Columns j >= K of C and entries j >= K of f never reach a result.
 
@@ -412,24 +454,30 @@ A WIN_INTERVAL write moves the next window start, which is still counted from th
 previous start beat. Note that c_j^H w = f_j makes the beam's response to the
 constraint vector c_j equal to conj(f_j).
 
-A solve ends in the cycle that SOLVE_CYCLES counts to (below), which is its last
-shadow write, or the end of its write phase if it writes nothing. SOLVE_DONE is
-set at the end of every solve, also when no beam took part or every result was
-discarded. The cause field of a beam that did not take part reads 0.
-SOLVE_STATUS, SOLVE_CYCLES and INT_STATUS.SOLVE_DONE take the values of a solve
-together, no later than 8 cycles after the cycle that SOLVE_CYCLES counts to
-(below). A read taken in those 8 cycles can return the values before or after
-the solve, and a read taken later returns the new ones. For ENGINE_CTRL.SINGLE
-the solve is in flight up to the cycle before it ends, so a SINGLE taken in the
-cycle in which it ends, or later, starts a window.
+A solve ends in the cycle of its last shadow write, or in the cycle in which its
+write phase ends if it makes no shadow write (see the schedule below). If the
+last beam with writes still to come leaves the solve after its last shadow write
+so far, the solve ends in the cycle of that clear of ADAPTIVE instead. This
+occurs only when beam 1 leaves between the last write of beam 0 and its own
+first write. SOLVE_DONE is set at the end of every solve, also when no beam took
+part or every result was discarded. The cause field of a beam that did not take
+part reads 0. For ENGINE_CTRL.SINGLE the solve is in flight up to the cycle
+before it ends, so a SINGLE taken in the cycle in which it ends, or later, starts
+a window.
+
+SOLVE_STATUS and SOLVE_CYCLES read the values of a solve from the cycle after
+its write phase ends, and INT_STATUS.SOLVE_DONE, SOLVE_FAULT and BEAMb_FAULT
+read set from the cycle after that. An abort taken in a cycle t from the end of
+the solve up to the cycle before its write phase ends brings them forward, to
+cycle t + 2 for the two registers and t + 3 for the status bits.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
-the ports to the cycle of the last shadow write of that solve. With no beam taking
-part it counts to the cycle in which the write phase ends. It is updated when the
-solve ends, and an aborted solve leaves it unchanged. The schedule depends on
-nothing but the beams taking part. The data, faults, LOADING, valid gaps and the
-clock at which the window started do not change it, so every solve gives exactly
-the value of its set:
+the ports to the cycle of the last shadow write of that solve. With no shadow
+write it counts to the cycle in which the write phase ends. An aborted solve
+leaves it unchanged. The schedule depends on nothing but the beams taking part
+and the cycles in which beams leave. The data, faults, LOADING, valid gaps and
+the clock at which the window started do not change it, so every solve in which
+no beam leaves gives exactly the value of its set:
 
 .. list-table::
    :header-rows: 1
@@ -446,20 +494,47 @@ the value of its set:
    * - none
      - 13,106
 
-The bank receives beam 0's weights and scale before beam 1's, so each beam's
-own last shadow write comes at a fixed clock as well. Beam 0's is 13,165 clocks
-after the window-end beat whenever it takes part. Beam 1's is 13,167 clocks when
-it takes part alone and 13,231 clocks with beam 0. These are the clocks at which
-the automatic swap rule compares the scheduled sample with the last write.
+The engine writes the shadows in a write phase that starts in cycle c + 13,101,
+with the window-end beat in cycle c. The phase gives each beam a slot, beam 0
+first. Beam 1's slot starts in the cycle after the last cycle of beam 0's slot,
+and the phase ends two cycles after the last cycle of beam 1's slot. Each write
+fills one shadow word in one cycle, and a read of the shadow taken in the cycle
+after the write returns the new word. If beam b's slot starts in cycle S:
 
-The new weights of a solve are therefore written 13,231 clocks after its
-window-end beat at the latest. A beam that leaves the solve (ADAPTIVE cleared)
-is written no further. The value then lies between that of the beams that stayed
-and that of the set at the window end, or, if no beam stayed but one had been
-written, it is the clock of that last write. A swap holds the shadow writes of
-its beam for a few cycles, but a beam that takes part is swapped only before the
-window-end beat or after its own last write. None of its writes is held, so the
-values above are exact.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - beam b in its slot
+     - shadow writes
+     - last cycle of the slot
+   * - takes part up to cycle S + 64 or later
+     - weight i in cycle S + i (i = 0 to 63), then E, SH and the 16 TTD values
+       together in S + 64
+     - S + 65
+   * - ADAPTIVE cleared in cycle t, with S <= t <= S + 63
+     - weight i in cycle S + i for i = 0 to t - S
+     - t + 2
+   * - does not take part in cycle S (not adaptive at the window end, or
+       ADAPTIVE cleared in S - 1 or earlier)
+     - none
+     - S + 1
+
+When no beam leaves, beam 0's slot runs from c + 13,101 to c + 13,166, and beam
+1's slot starts in c + 13,167, or in c + 13,103 if beam 0 does not take part.
+The last shadow write of beam 0 is then in c + 13,165, and that of beam 1 in
+c + 13,231 with beam 0 and in c + 13,167 alone. The write phase ends in
+c + 13,234 with both beams, c + 13,170 with one of them and c + 13,106 with
+none. These last writes are the cycles at which the automatic swap rule compares
+the scheduled sample with the last write.
+
+A beam that leaves during the write phase shortens it, and beam 1's writes move
+earlier. For example, if ADAPTIVE of beam 0 is cleared in cycle c + 13,120, beam
+0 keeps the new weights 0 to 19, its slot ends in c + 13,122, beam 1 writes its
+weights from c + 13,123 and its scale in c + 13,187, and SOLVE_CYCLES reads
+13,187. A swap holds the shadow writes of its beam for a few cycles, but a beam
+that takes part is swapped only before the window-end beat or after its own last
+write. None of its writes is held, so the schedule is exact.
 
 Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
@@ -489,8 +564,11 @@ the cycle of the abort or earlier is not discarded. SOLVE_STATUS, SOLVE_CYCLES
 and SOLVE_DONE take its values as usual, and only an automatic swap whose swap
 sample's beat is on the lane ports in the cycle of the abort or later is
 discarded. An abort in the cycle of the last shadow write therefore keeps the
-solve and discards its swap. A shadow that the engine had partly written stays
-partly written and is rewritten by the next solve. ABORT_DONE is set when the
+solve and discards its swap. Engine writes to the shadows stop after the cycle
+of the abort. A shadow write that the schedule in *Solve and result* places in
+the cycle of the abort or earlier is made, and none after it, so an aborted
+solve leaves each shadow with exactly the words scheduled up to the abort. The
+next solve rewrites them. ABORT_DONE is set when the
 engine is idle. A commit that was waiting then takes effect, whatever the value
 of RUN. After an abort no
 window starts until RUN is set again from 0, or SINGLE is written with RUN low.
@@ -856,64 +934,117 @@ Beam b (0 or 1) at 0x1000 (b + 1).
 Every write to CFG_K, CFG_SCALE, CFG_TTD, CFG_F, CFG_QW and CFG_C is refused while
 the beam's COMMIT_BUSY is set.
 
-Interrupts
-~~~~~~~~~~
+The fields of BEAM_STATUS read 1 in the cycles given below, counted in the
+cycles in which the reads are taken. A swap beat is on the lane ports in cycle
+s, and the window-end beat of a solve in cycle c.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 22 70
+   :widths: 18 82
+
+   * - field
+     - reads 1
+   * - LIVE
+     - while bank 1 is live. A swap changes it for reads from cycle s + 2.
+   * - ARMED
+     - from the cycle after an accepted ARM_LO write up to cycle s + 1 of the
+       swap beat that it fires, or up to cycle a + 1 if ADAPTIVE is set in cycle
+       a. An arm written in cycle s + 1 stays pending after that swap.
+   * - AUTO
+     - for a beam that takes part in a solve, from cycle c + 3 up to cycle s + 1
+       of its automatic swap beat. This includes the whole solve, before the
+       beam's last shadow write. After an abort or a clear of ADAPTIVE taken in
+       cycle t, AUTO reads 0 from cycle t + 2.
+   * - COMMIT_BUSY
+     - from the cycle after an accepted commit up to the cycle in which the
+       commit takes effect (see *Beam configuration*)
+   * - HOST_OWNS
+     - while ADAPTIVE is clear, from the cycle after the write that clears it up
+       to the cycle of the write that sets it
+   * - SHADOW_BUSY
+     - in cycles s + 2 to s + 8 (see *Ownership of the shadow*)
+
+A read of AUTO in cycle c + 1 or c + 2 returns the value before the window end,
+which is 0 because the automatic swap of the solve before has been made by then.
+
+Interrupts
+~~~~~~~~~~
+
+Each bit of INT_STATUS is set by the event in the table and reads set from the
+cycle in the last column. A write of 1 to the bit taken in the cycle before that
+leaves it set, and one taken in that cycle or later clears it. The ELEM_SAT
+register sets its bits in the same cycles as INT_STATUS.ELEM_SAT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 48 22
 
    * - bit
      - name
      - set when
+     - reads set from
    * - 0
      - LANE_MISMATCH
-     - some but not all lane valids are high in a cycle
+     - some but not all lane valids are high in cycle c
+     - c + 2
    * - 1
      - ELEM_SAT
-     - an ingest sample saturates
+     - an ingest sample of the valid beat on the lane ports in cycle c saturates
+     - c + 5
    * - 2, 3
      - BEAM0_OVERFLOW, BEAM1_OVERFLOW
-     - an output sample of the beam saturates
+     - an output sample of the beam saturates, in the beat on the beam ports in
+       cycle o
+     - o + 1
    * - 4, 5
      - BEAM0_SWAP, BEAM1_SWAP
-     - the beam's banks swap
+     - the beam's banks swap, with the swap beat on the lane ports in cycle s
+     - s + 3
    * - 6, 7
      - BEAM0_LATE, BEAM1_LATE
-     - a swap took effect after its index
+     - a swap took effect after its index, swap beat in cycle s
+     - s + 3
    * - 8
      - WINDOW_END
-     - a window ends
+     - a window ends, with the window-end beat on the lane ports in cycle c
+     - c + 3
    * - 9
      - SOLVE_DONE
      - a solve has written its last result
+     - see *Solve and result*
    * - 10
      - SOLVE_FAULT
      - the shared factorization faulted
+     - as SOLVE_DONE
    * - 11, 12
      - BEAM0_FAULT, BEAM1_FAULT
      - the beam's own solve faulted
+     - as SOLVE_DONE
    * - 13, 14
      - BEAM0_DISCARD, BEAM1_DISCARD
-     - a result or automatic swap was discarded because ADAPTIVE was cleared
+     - a result or automatic swap was discarded because ADAPTIVE was cleared in
+       cycle t
+     - t + 3
    * - 15, 16
      - BEAM0_ARM_CANCEL, BEAM1_ARM_CANCEL
-     - a manual arm was cancelled by setting ADAPTIVE
+     - a manual arm was cancelled by setting ADAPTIVE in cycle t
+     - t + 3
    * - 17, 18
      - BEAM0_COMMIT, BEAM1_COMMIT
-     - a commit took effect
+     - a commit took effect in cycle e (see *Beam configuration*)
+     - e + 2
    * - 19
      - ABORT_DONE
-     - an abort has finished
+     - an abort taken in cycle t has finished
+     - t + 4
    * - 20
      - WINDOW_LATE
-     - a window start was deferred behind the read-out
+     - a window start was deferred behind the read-out, to the start beat on
+       the lane ports in cycle s
+     - s + 3
 
-A status bit is set no later than 24 cycles after the port event that causes it.
 BEAMb_DISCARD is set only when a result or an automatic swap was actually
-discarded. ``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero. Writing 1 to a bit of
-INT_STATUS clears it. If the event fires in the same cycle as the clearing write,
-the bit stays set.
+discarded. ``irq`` is high while (INT_STATUS & INT_ENABLE) is not zero.
 
 Requests that meet
 ------------------
@@ -929,6 +1060,9 @@ Requests that meet
        cycle c + 9, completing no earlier than c + 10)
    * - host write to the shadow of an adaptive beam
      - refused with PSLVERR, no effect
+   * - read of a bank register or BEAM_STATUS in the cycle after a swap beat
+     - sees the roles before the swap, and a read one cycle later sees the new
+       ones
    * - arm and swap of the same beam in one cycle
      - the swap decided in that cycle uses the index armed before; the new arm is
        pending afterwards for the new shadow
@@ -954,6 +1088,10 @@ Requests that meet
      - the beam takes part from the next window end
    * - commit while a solve runs
      - waits for the next configuration point, COMMIT_BUSY set
+   * - commit while a SINGLE waits for its start beat, or in the cycle of that
+       beat
+     - the engine is idle, so the copy starts in the next cycle, and the solve of
+       that window takes the commit
    * - commit after the start beat of a window, with the engine idle before it
      - the solve of that window uses the earlier set, and the commit takes effect
        at the next configuration point or when the engine is idle after the solve
@@ -977,7 +1115,8 @@ Requests that meet
      - wait states until the clear or copy ends; order between them is the
        engine's first
    * - abort during a bank write
-     - writes stop, no swap, the live bank stays
+     - the shadow write scheduled in the cycle of the abort is the last one made,
+       no swap follows and the live bank stays
    * - abort in or after the cycle in which a solve ends
      - the solve sets SOLVE_DONE and its status, a swap not yet on the ports is
        discarded
@@ -985,5 +1124,5 @@ Requests that meet
      - ignored before the cycle in which the solve ends, taken from that cycle on
    * - reset during a solve
      - the whole block returns to its reset state
-   * - INT_STATUS clear in the cycle its event fires
+   * - INT_STATUS clear in the cycle before its bit reads set
      - the bit stays set
