@@ -233,7 +233,7 @@ Not covered
 
 * Data correctness (bank contents, covariance sums, the committed constraint
   RAM word by word) is left to the reference-model tests.
-* The bound of 260 cycles for a commit on an idle engine and the bound on
-  solver progress are not proved. Note that a commit accepted during the clear
-  after reset waits for the clear, so it can take up to about 520 cycles.
+* The cycle at which a commit takes effect (257 cycles after a request on an
+  idle engine, or by cycle 512 out of reset for one accepted during the clear
+  after reset) and the bound on solver progress are not proved.
 * The timing of status bits is checked in simulation only.
