@@ -1530,6 +1530,97 @@ were not rerun, because their model did not change.
        and 13,231 as specified, and every output sample of both beams matches
        the model
 
+Lane errors and engine control in adaptive runs
+-----------------------------------------------
+
+The earlier adaptive tests ran their windows without partial beats, with gaps
+only in the few cycles that ``adapt_gap_clear`` and ``adapt_gap_late`` place
+after a window end. None of them wrote RUN while RUN was set, SINGLE with RUN
+high, ENGINE_CTRL = 0 with a single window in flight, or WIN_INTERVAL while RUN
+was set. Two tests in ``dv/tb/ayb_tb_control.svh`` drive these cases, and the
+adaptive checker judges them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_gap_mismatch``
+     - 1
+     - scenario ``adapt_i2`` with both beams adaptive, gaps at 100 and partial
+       beats at 50 per mille from the first start request on, every partial
+       beat with random payload. SINGLE is taken in a cycle with a partial beat,
+       with a swap offset of 24,000 samples. The stream reaches that sample
+       about 14,000 cycles after the window end, so the swap is on time only if
+       the offset counts valid samples. Then RUN at interval 270 is taken in a
+       gap cycle, with two solves at a swap offset of 28,800
+   * - ``adapt_meet_control``
+     - 1
+     - scenario ``adapt_i1`` with both beams adaptive and a swap offset of 0.
+       RUN at interval 300, then RUN = 1 and RUN with SINGLE written 2,000
+       cycles into the first window. WIN_INTERVAL 400 taken 5,012 cycles after
+       the first start beat and 280 taken 4,624 cycles after the second. RUN
+       cleared in the fourth window, then a SINGLE window with ENGINE_CTRL = 0
+       written 5,000 cycles into it and 3,000 cycles into its solve
+
+Model additions
+~~~~~~~~~~~~~~~
+
+* A WIN_INTERVAL write moves the pending window start, which stays counted from
+  the previous start beat (*Solve and result*). The checker used to take the
+  interval at each start beat, so a write counted only from the start after the
+  next one. The specification gives no outcome for a write that puts the start
+  behind the valid beats already counted, and the checker fails a run that
+  makes one. In one run outside the repository, WIN_INTERVAL 280 written
+  25,003 beats after a start beat started the next window 21 beats later, on
+  the next multiple of the snapshot period counted from that start beat.
+* An abort in the middle of a window ends that window. The checker kept the
+  window's solve open, so the configuration point of every later window waited
+  for it, and the check crashed on the first window started after such an
+  abort. No earlier test started a window after one.
+
+Results
+~~~~~~~
+
+We built the testbench with ``make -j2 TB_JOBS=2 tb-build`` and ran each new
+test alone. Because the checker changed, we then ran every adaptive entry of
+``TB_TESTS`` with ``dv/tb/run_tests.py`` and two jobs, 65 runs with the two new
+ones, on the present RTL. All 65 pass with no KNOWN check. The streaming entries
+were not rerun, because their model did not change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - ``adapt_gap_mismatch`` passes with 28,915 checks in 92,970 cycles and
+       ``adapt_meet_control`` with 29,033 in 105,979. Alone they took 17.7 and
+       17.9 s of simulation and 12.5 and 14.6 s of checks in CPU time (user and
+       system), on the shared machine at a load of about 13 on 8 cores
+   * - gaps and partial beats
+     - all three solves bit-exact, and 98,490 output samples of each beam
+       compared. The swap of the SINGLE window is on time on its target sample,
+       14,108 clocks after the window end, and the RUN swaps come 16,856 and
+       16,788 clocks after theirs
+   * - WIN_INTERVAL while RUN is set
+     - the second window starts 25,600 cycles after the first (interval 400)
+       and the third 17,920 cycles after the second (interval 280). Every solve
+       is bit-exact
+   * - RUN and SINGLE writes
+     - RUN = 1 and RUN with SINGLE, written while RUN is set, neither restart nor
+       stop the window. ENGINE_CTRL = 0 written with RUN low leaves the SINGLE
+       window and its solve, which swap late at 13,165 and 13,231 clocks
+   * - altered checkers
+     - a copy of the checker that takes the interval at the start beat, as
+       before, reports 819 misses on the ``adapt_meet_control`` log, and a copy
+       whose checker and lane table take partial beats as valid beats reports
+       907 on the ``adapt_gap_mismatch`` log. Both copies were kept outside the
+       repository
+
 Covariance estimator unit test
 ------------------------------
 

@@ -100,6 +100,8 @@ TEST_CASES = {
     "adapt_pivot_last": "adapt_i1",
     "adapt_gap_clear": "adapt_i1",
     "adapt_gap_late": "adapt_i1",
+    "adapt_gap_mismatch": "adapt_i2",
+    "adapt_meet_control": "adapt_i1",
 }
 
 
@@ -418,7 +420,15 @@ class Checker:
         elif addr == REG["AYB_REG_COUNTER_LO"] and access["strb"] == 0xF:
             self.counter = (self.counter_hold << 32 | data) & CNT_MASK
         elif addr == REG["AYB_REG_WIN_INTERVAL"]:
-            self.win_interval = data & 0x3FF
+            # A write moves the pending start, which stays counted from the
+            # previous start beat (Solve and result).
+            interval = data & 0x3FF
+            if self.next_start is not None:
+                self.next_start += (interval - self.win_interval) * SNAP_PERIOD
+                self.check(self.next_start > 0, f"WIN_INTERVAL {interval} written in cycle "
+                           f"{cycle}, after that many snapshot periods had passed since the "
+                           f"start beat, an outcome that the specification does not give")
+            self.win_interval = interval
         elif addr == REG["AYB_REG_SWAP_OFFSET"]:
             self.swap_offset = data & 0x7FFF
         elif addr == REG["AYB_REG_LOADING"]:
@@ -432,6 +442,10 @@ class Checker:
 
     def abort(self, cycle):
         self.event(REG["AYB_INT_ABORT_DONE"], cycle, ABORT_WINDOW)
+        # A window cut before its end has no solve, and the configuration point
+        # of the next window must not wait for it.
+        if self.window is not None:
+            self.window.aborted = True
         self.window = None
         self.next_start = None
         self.start_request = False

@@ -464,6 +464,7 @@ module ayb_tb;
     `include "ayb_tb_meet.svh"
     `include "ayb_tb_meet_end.svh"
     `include "ayb_tb_gap.svh"
+    `include "ayb_tb_control.svh"
   endclass
 
   // MAIN

@@ -618,6 +618,7 @@ task automatic run_test(string name);
       bit known;
       run_adaptive_test(name, known);
       if (!known) run_meet_end_test(name, known);
+      if (!known) run_control_test(name, known);
       if (!known) fail($sformatf("unknown test '%s'", name));
     end
   endcase

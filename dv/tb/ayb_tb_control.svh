@@ -1,0 +1,130 @@
+// LANE ERRORS AND ENGINE CONTROL WRITES DURING ADAPTIVE WINDOWS
+
+localparam int CONTROL_GAP_PERMILLE = 100;
+localparam int CONTROL_MISMATCH_PERMILLE = 50;
+localparam int CONTROL_SWAP_OFFSET = 24000;  // 12,000 valid beats after the window end
+localparam int CONTROL_INTERVAL_FIRST = 300;
+localparam int CONTROL_INTERVAL_LONG = 400;
+localparam int CONTROL_INTERVAL_SHORT = 280;
+
+// write taken in cycle taken, with a partial beat on the lanes in that cycle
+task automatic control_write_partial(longint taken, logic [15:0] addr, logic [31:0] data);
+  int gaps = gap_permille;
+  int mismatches = mismatch_permille;
+  meet_before(taken);
+  gap_permille = 0;
+  mismatch_permille = 1000;
+  fork
+    wr(addr, data);
+    begin
+      @(posedge clk);
+      #1;
+      gap_permille = gaps;
+      mismatch_permille = mismatches;
+    end
+  join
+  if (apb_done_cycle != taken + 1)
+    fail($sformatf(
+         "write 0x%04h meant for cycle %0d completed in cycle %0d", addr, taken, apb_done_cycle));
+endtask
+
+// ADAPTIVE WINDOWS WITH GAPS AND PARTIAL BEATS
+// Gaps and partial beats run through every window, read-out and solve. A
+// partial beat carries random payload and must count nowhere. SINGLE is taken
+// in a cycle with a partial beat and RUN in a gap cycle, so each window starts
+// at the next valid beat. The first swap offset is 12,000 valid beats, which
+// come about 14,000 cycles after the window end, so the swap is on time only if
+// the offset is counted in valid samples.
+task automatic test_adapt_gap_mismatch();
+  max_cycles = 150000;
+  adapt_setup("adapt_i2", "main", 2'b11, CONTROL_SWAP_OFFSET, AYB_WIN_INTERVAL_MIN);
+  gap_permille = CONTROL_GAP_PERMILLE;
+  mismatch_permille = CONTROL_MISMATCH_PERMILLE;
+  measure($sformatf("gaps %0d and partial beats %0d per mille", gap_permille, mismatch_permille));
+
+  // single window started at a partial beat
+  control_write_partial(cycle + 20, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+
+  // two windows of RUN, started in a gap cycle
+  wr(AYB_REG_SWAP_OFFSET, AYB_SWAP_OFFSET_MAX);
+  meet_write(cycle + 20, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT, 1'b1);
+  for (int n = 0; n < 2; n++) begin
+    adapt_wait_solve();
+    adapt_collect(2'b11);
+  end
+  adapt_stop();
+  rd_only(AYB_REG_INT_STATUS);
+  tick(100);
+endtask
+
+// ENGINE CONTROL WRITES WHILE THE ENGINE RUNS
+// With RUN high, writes of RUN = 1 and of RUN with SINGLE change nothing.
+// WIN_INTERVAL is raised in the middle of the first interval and lowered early
+// in the second, and each next start is still counted from the previous start
+// beat. After RUN is cleared, a SINGLE window runs, and writes of RUN = 0 during
+// its window and its solve have no effect.
+task automatic test_adapt_meet_control();
+  longint start_beat;
+  max_cycles = 140000;
+  adapt_setup("adapt_i1", "main", 2'b11, 0, CONTROL_INTERVAL_FIRST);
+  meet_engine_start(1'b1);
+
+  // RUN again and SINGLE with RUN high in the first window
+  tick(2000);
+  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT);
+  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT | 32'h1 << AYB_ENG_SINGLE_BIT);
+  rd_only(AYB_REG_ENGINE_CTRL);
+
+  // longer interval before the next start
+  tick(3000);
+  wr(AYB_REG_WIN_INTERVAL, CONTROL_INTERVAL_LONG);
+  measure($sformatf(
+          "WIN_INTERVAL %0d taken %0d cycles after the start beat",
+          CONTROL_INTERVAL_LONG,
+          apb_done_cycle - 1 - meet_start
+          ));
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+
+  // shorter interval early in the second one
+  start_beat = meet_start + longint'(AYB_SNAP_PERIOD * CONTROL_INTERVAL_LONG);
+  if (cycle < start_beat + 1000 ||
+      cycle > start_beat + longint'(AYB_SNAP_PERIOD * CONTROL_INTERVAL_SHORT) - 1000)
+    fail($sformatf("interval write in cycle %0d, start beat %0d", cycle, start_beat));
+  wr(AYB_REG_WIN_INTERVAL, CONTROL_INTERVAL_SHORT);
+  measure($sformatf(
+          "WIN_INTERVAL %0d taken %0d cycles after the second start beat",
+          CONTROL_INTERVAL_SHORT,
+          apb_done_cycle - 1 - start_beat
+          ));
+  for (int n = 0; n < 2; n++) begin
+    adapt_wait_solve();
+    adapt_collect(2'b11);
+  end
+  adapt_stop();
+  adapt_wait_int(AYB_INT_ABORT_DONE, "ABORT_DONE", 200);
+
+  // RUN = 0 written while RUN is low, in a single window and in its solve
+  meet_engine_start(1'b0);
+  tick(5000);
+  wr(AYB_REG_ENGINE_CTRL, 32'h0);
+  adapt_wait_window_end();
+  tick(3000);
+  wr(AYB_REG_ENGINE_CTRL, 32'h0);
+  rd_only(AYB_REG_ENGINE_STATUS);
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+  rd_only(AYB_REG_INT_STATUS);
+  tick(100);
+endtask
+
+task automatic run_control_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "adapt_gap_mismatch": test_adapt_gap_mismatch();
+    "adapt_meet_control": test_adapt_meet_control();
+    default: known = 1'b0;
+  endcase
+endtask
