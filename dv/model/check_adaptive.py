@@ -426,8 +426,8 @@ class Checker:
             if self.next_start is not None:
                 self.next_start += (interval - self.win_interval) * SNAP_PERIOD
                 self.check(self.next_start > 0, f"WIN_INTERVAL {interval} written in cycle "
-                           f"{cycle}, after that many snapshot periods had passed since the "
-                           f"start beat, an outcome that the specification does not give")
+                           f"{cycle} puts the next start behind the beats already counted, "
+                           f"an outcome that the specification does not give")
             self.win_interval = interval
         elif addr == REG["AYB_REG_SWAP_OFFSET"]:
             self.swap_offset = data & 0x7FFF
