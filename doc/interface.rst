@@ -451,8 +451,14 @@ that beat is on the lane ports in cycle c:
   the read-out starts. A later write applies from the next solve.
 
 A WIN_INTERVAL write moves the next window start, which is still counted from the
-previous start beat. Note that c_j^H w = f_j makes the beam's response to the
-constraint vector c_j equal to conj(f_j).
+previous start beat, and applies to every beat on the lane ports in the cycle
+of the write or later. If the new interval is at or below the snapshot periods
+already counted, the next window starts at the first of those valid beats whose
+count of valid beats since the previous start beat is a whole number of snapshot
+periods.
+
+Note that c_j^H w = f_j makes the beam's response to the constraint vector c_j
+equal to conj(f_j).
 
 A solve ends in the cycle of its last shadow write, or in the cycle in which its
 write phase ends if it makes no shadow write (see the schedule below). If the
