@@ -83,6 +83,19 @@ ifeq ($(FLOW_VARIANT),part)
   ifeq ($(SYNTH_TOP),ayb_solver_lane)
     export VERILOG_TOP_PARAMS = TAG_W 13
   endif
+  # Gate-level parts. The solver's eight sequencers differ only in LANE, so each
+  # value is mapped under its own name, and the solver's own logic is mapped as
+  # its shell, with every sub-module a black box.
+  ifneq ($(filter ayb_solver_seq_lane%,$(SYNTH_TOP)),)
+    export DESIGN_NAME = ayb_solver_seq
+    export VERILOG_TOP_PARAMS = LANE $(SYNTH_TOP:ayb_solver_seq_lane%=%)
+  endif
+  ifeq ($(SYNTH_TOP),ayb_solver_shell)
+    export DESIGN_NAME = ayb_solver
+    export SYNTH_BLACKBOXES = ayb_cfg_store ayb_solver_ctrl ayb_solver_load ayb_solver_seq \
+      ayb_solver_lane ayb_solver_pivot ayb_solver_colbuf ayb_solver_gram ayb_solver_back \
+      ayb_solver_write
+  endif
   # A black box has no size to compare with the keep size, so a part that has
   # black boxes keeps every module.
   ifneq ($(SYNTH_BLACKBOXES),)

@@ -36,17 +36,32 @@ fi
 # full block instantiates it, so those lists are dropped for instances of parts,
 # and a parameter on any other instance stops the stitch.
 # STITCH_ABSTRACTS names parts that enter as timing models instead of netlists.
+# STITCH_PARAMS names parameters (module.parameter) that are kept, for a part
+# whose sub-modules stay RTL at gate level and need their header parameters.
 parts="$(grep -v '^\\' <<< "$modules" | tr '\n' ' ') ${STITCH_ABSTRACTS:-}"
-awk -v parts="$parts" '
-  BEGIN { n = split(parts, names, " "); for (i = 1; i <= n; i++) part[names[i]] = 1 }
+awk -v parts="$parts" -v params="${STITCH_PARAMS:-}" '
+  BEGIN {
+    n = split(parts, names, " "); for (i = 1; i <= n; i++) part[names[i]] = 1
+    n = split(params, names, " "); for (i = 1; i <= n; i++) param[names[i]] = 1
+  }
   /^  [A-Za-z_][A-Za-z0-9_$]* #\($/ {
     type = $1
     if (!(type in part)) { print "parameters on an instance of " type > "/dev/stderr"; failed = 1; exit 1 }
     skip = 1
+    kept = ""
     next
   }
-  skip && /^  \) / { sub(/^  \) /, ""); print "  " type " " $0; skip = 0; next }
-  skip { next }
+  skip && /^  \) / {
+    sub(/^  \) /, "")
+    print "  " type (kept == "" ? "" : " #(" kept ")") " " $0
+    skip = 0
+    next
+  }
+  skip {
+    name = $1; sub(/^\./, "", name); sub(/\(.*/, "", name)
+    if ((type "." name) in param) { value = $1; sub(/,$/, "", value); kept = kept (kept == "" ? "" : ", ") value }
+    next
+  }
   { print }
   END { if (failed) exit 1 }
 ' "$@" > "$output.tmp"

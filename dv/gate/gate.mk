@@ -16,18 +16,61 @@ GATE_UNITS := ayb_top ayb_ingest ayb_presteer ayb_combiner ayb_wbank ayb_cov ayb
 GATE_REPEATED := ayb_cmb_prod ayb_cmb_lane ayb_ingest_cal ayb_ingest_align ayb_cov_mac \
   ayb_solver_lane
 GATE_ABSTRACTS = $(sort $(foreach unit,$(SYNTH_UNITS),$(SYNTH_SUBPARTS.$(unit)))) \
-  $(SYNTH_UNITS)
+  $(SYNTH_UNITS) $(GATE_SOLVER_PARTS)
 
 # Parts of the solver, each run alone with the rest of the solver in RTL, in the
-# reset check and the top-level test. The sequencer is left out, because each
-# lane's copy has its own LANE value.
+# reset check and the top-level test. The shell is the solver's own logic.
 GATE_SOLVER_PARTS := ayb_solver_colbuf ayb_solver_lane ayb_solver_load ayb_solver_gram \
-  ayb_solver_pivot ayb_solver_back ayb_solver_write ayb_cfg_store ayb_solver_ctrl
+  ayb_solver_pivot ayb_solver_back ayb_solver_write ayb_cfg_store ayb_solver_ctrl \
+  ayb_solver_seq ayb_solver_shell
 
 # netlists and replaced RTL of each unit or part
-gate_netlist = $(SYN_WORK)/results/asap7/$(1)/part/1_2_yosys.v
+# This file is read before SYN_WORK is set, and rules below name netlists.
+GATE_SYN_RESULTS := $(abspath $(BUILD))/syn/results/asap7
+gate_netlist = $(GATE_SYN_RESULTS)/$(1)/part/1_2_yosys.v
 gate_parts = $(filter-out $(GATE_RESET_RTL.$(2)),$(SYNTH_SUBPARTS.$(1)) $(1))
-gate_replaced = $(foreach module,$(call gate_parts,$(1),$(2)),$(filter %/$(module).v,$(GATE_RTL)))
+gate_netlists = $(or $(GATE_NETLISTS.$(1)), \
+  $(foreach part,$(call gate_parts,$(1),$(2)),$(call gate_netlist,$(part))))
+gate_module = $(or $(GATE_MODULE.$(1)),$(1))
+gate_replaced = $(foreach module,$(call gate_parts,$(1),$(2)), \
+  $(filter %/$(call gate_module,$(module)).v,$(GATE_RTL)))
+# With glue, which enters the build as it is, Yosys keeps every netlist as a top.
+gate_hierarchy = $(if $(GATE_GLUE.$(1)), \
+  delete $(call gate_module,$(1)); setattr -mod -unset top; hierarchy, \
+  hierarchy -top $(call gate_module,$(1)))
+gate_stitch = STITCH_ABSTRACTS="$(GATE_ABSTRACTS)" \
+  STITCH_PARAMS="$(GATE_STITCH_PARAMS.$(1))" syn/stitch.sh $(2) $(call gate_module,$(1)) \
+  $(GATE_GLUE.$(1)) $(call gate_netlists,$(1),$(3))
+
+# SOLVER SEQUENCERS AND SHELL
+# The solver's eight sequencers differ only in LANE, and the part flow maps a
+# module once, so every LANE value is mapped as a part of its own
+# (syn/config.mk), whose module is renamed after synthesis. In both checks the
+# glue dv/gate/ayb_solver_seq.v stands for the RTL module and instantiates the
+# netlist of its LANE. The sequencer's checker reads only ports, so it stays
+# bound to the glue. The shell is the solver mapped with every sub-module a
+# black box, which stays RTL and keeps its header parameters.
+GATE_SEQ_PARTS := $(foreach lane,0 1 2 3 4 5 6 7,ayb_solver_seq_lane$(lane))
+GATE_NETLISTS.ayb_solver_seq := $(GATE_SEQ_PARTS:%=$(GATE_BUILD)/%.v)
+GATE_GLUE.ayb_solver_seq := dv/gate/ayb_solver_seq.v
+GATE_MODULE.ayb_solver_shell := ayb_solver
+GATE_STITCH_PARAMS.ayb_solver_shell := ayb_solver_seq.LANE ayb_solver_lane.TAG_W
+
+$(foreach part,$(GATE_SEQ_PARTS) ayb_solver_shell,$(call gate_netlist,$(part))): \
+  $(call gate_netlist,%):
+	mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp /usr/bin/time -v -o $(SYN_WORK)/$*_synth.time $(SYN_FLOW) \
+	  SYNTH_TOP=$* $@ > $(SYN_WORK)/$*_synth.log 2>&1 \
+	  || { tail -20 $(SYN_WORK)/$*_synth.log; echo "FAIL: synthesis of $*"; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(SYN_WORK)/$*_synth.time
+
+$(GATE_BUILD)/ayb_solver_seq_lane%.v: $(call gate_netlist,ayb_solver_seq_lane%)
+	mkdir -p $(@D)
+	sed 's/^module ayb_solver_seq(/module ayb_solver_seq_lane$*(/' $< > $@
+	@grep -q '^module ayb_solver_seq_lane$*(' $@ || { echo "FAIL: no module in $<"; exit 1; }
+
+gate-reset-ayb_solver_seq gate-test-ayb_solver_seq: $(GATE_NETLISTS.ayb_solver_seq)
+gate-reset-ayb_solver_shell gate-test-ayb_solver_shell: $(call gate_netlist,ayb_solver_shell)
 
 # The 256 tap products stay RTL in the reset check, where Icarus would run them
 # on the platform's cell models.
@@ -43,12 +86,11 @@ gate-reset: $(addprefix gate-reset-,$(GATE_UNITS))
 gate-reset-solver-parts: $(addprefix gate-reset-,$(GATE_SOLVER_PARTS))
 
 gate-reset-%:
-	@for netlist in $(foreach part,$(call gate_parts,$*,reset),$(call gate_netlist,$(part))); do \
+	@for netlist in $(call gate_netlists,$*,reset); do \
 	  test -s $$netlist || { echo "FAIL: no netlist $$netlist, run make synth"; exit 1; }; \
 	done
 	mkdir -p $(GATE_BUILD)
-	STITCH_ABSTRACTS="$(GATE_ABSTRACTS)" syn/stitch.sh $(GATE_BUILD)/$*.v $* \
-	  $(foreach part,$(call gate_parts,$*,reset),$(call gate_netlist,$(part)))
+	$(call gate_stitch,$*,$(GATE_BUILD)/$*.v,reset)
 	@params="$$($(SYN_FLOW) SYNTH_TOP=$* print-VERILOG_TOP_PARAMS \
 	  | sed -n 's/^VERILOG_TOP_PARAMS: *//p')"; \
 	if [ -n "$$params" ]; then \
@@ -127,8 +169,9 @@ GATE_TEST.ayb_cov := adapt_sinr1:1
 GATE_TEST.ayb_solver := adapt_sinr1:1
 $(foreach part,$(GATE_SOLVER_PARTS),$(eval GATE_TEST.$(part) := adapt_sinr1:1))
 GATE_TEST.ayb_combiner := random_config:1
-gate_unbound = $(if $(wildcard rtl/$(1:ayb_%=%)/*.v), \
-  $(basename $(notdir $(wildcard rtl/$(1:ayb_%=%)/*.v))),$(call gate_parts,$(1)))
+gate_unbound = $(if $(GATE_GLUE.$(1)),,$(if $(wildcard rtl/$(1:ayb_%=%)/*.v), \
+  $(basename $(notdir $(wildcard rtl/$(1:ayb_%=%)/*.v))), \
+  $(foreach part,$(call gate_parts,$(1)),$(call gate_module,$(part)))))
 
 .PHONY: gate-test gate-test-solver-parts
 gate-test: $(addprefix gate-test-,$(GATE_TEST_UNITS))
@@ -137,15 +180,14 @@ gate-test-solver-parts: $(addprefix gate-test-,$(GATE_SOLVER_PARTS))
 gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	@test -n "$(GATE_TEST.$*)" || { echo "FAIL: no gate-level test named for $*"; exit 1; }
 	rm -rf $(GATE_BUILD)/$* && mkdir -p $(GATE_BUILD)/$*/checkers
-	STITCH_ABSTRACTS="$(GATE_ABSTRACTS)" syn/stitch.sh $(GATE_BUILD)/$*/$*.v $* \
-	  $(foreach part,$(call gate_parts,$*),$(call gate_netlist,$(part)))
+	$(call gate_stitch,$*,$(GATE_BUILD)/$*/$*.v)
 	kept="$(filter $(GATE_REPEATED),$(call gate_parts,$*))"; \
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); TMPDIR=/tmp /usr/bin/time -v \
 	  -o $(GATE_BUILD)/$*/flatten.time yosys -q -l $(GATE_BUILD)/$*/flatten.log \
 	  -p "read_liberty -lib $(GATE_LIBS); read_verilog $(GATE_BUILD)/$*/$*.v; \
-	  hierarchy -top $*; setattr -mod -unset keep_hierarchy; \
+	  $(call gate_hierarchy,$*); setattr -mod -unset keep_hierarchy; \
 	  $${kept:+setattr -mod -set keep_hierarchy 1 $$kept;} flatten; \
-	  hierarchy -top $*; opt_clean -purge; write_verilog -noattr $(GATE_BUILD)/$*/$*.cells.v"
+	  $(call gate_hierarchy,$*); opt_clean -purge; write_verilog -noattr $(GATE_BUILD)/$*/$*.cells.v"
 	/usr/bin/time -v -o $(GATE_BUILD)/$*/functions.time $(PYTHON) dv/gate/cell_functions.py \
 	  --netlist $(GATE_BUILD)/$*/$*.cells.v --output $(GATE_BUILD)/$*/$*.flat.v $(GATE_LIBS)
 	@! grep -q '_ASAP7_75t_R' $(GATE_BUILD)/$*/$*.flat.v \
@@ -197,7 +239,7 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
 	  timeout $(GATE_BUILD_TIMEOUT) sh -c 'verilator $(GATE_VFLAGS) -fno-dfg \
 	  --Mdir $(GATE_BUILD)/$*/obj -o ayb_tb \
-	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.rest.v \
+	  $(filter-out $(call gate_replaced,$*),$(GATE_RTL)) $(GATE_BUILD)/$*/$*.rest.v $(GATE_GLUE.$*) \
 	  $$(cat $(GATE_BUILD)/$*/wrappers.f) $(GATE_MACROS) \
 	  $(patsubst dv/checkers/%,$(GATE_BUILD)/$*/checkers/%,$(TB_SOURCES)) \
 	  $$(cat $(GATE_BUILD)/$*/libraries.f) && $(MAKE) -C $(GATE_BUILD)/$*/obj -f Vayb_tb.mk -j $(GATE_JOBS) \
