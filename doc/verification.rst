@@ -1996,6 +1996,25 @@ so their binds are dropped from that unit's build. The list of dropped binds is
 written to ``dropped_binds.txt``. The checkers bound to ``ayb_top``
 (``ayb_port_chk`` and ``ayb_reset_mirror_chk``) stay in every build.
 
+The solver's eight sequencers (``ayb_solver_seq``) differ only in their
+``LANE`` parameter, and the part flow maps a module once. Each ``LANE`` value is
+therefore mapped as a part of its own (``ayb_solver_seq_lane0`` to
+``ayb_solver_seq_lane7``), whose module is renamed after synthesis. In
+``make gate-test-ayb_solver_seq`` and ``make gate-reset-ayb_solver_seq`` the
+glue module ``dv/gate/ayb_solver_seq.v`` takes the place of the RTL and
+instantiates the netlist of its ``LANE``. It is build glue, not product RTL.
+``ayb_solver_seq_chk`` reads only the sequencer's ports, so it stays bound to
+the glue and runs at gate level.
+
+The solver's own logic outside its parts (the loading ratio register and the
+selects between parts) is mapped alone as ``ayb_solver_shell``, with every
+sub-module a black box that stays RTL in both checks. The stitch keeps the
+``LANE`` and ``TAG_W`` parameters on the shell's instances of the sequencers
+and lanes. The shell's build drops ``ayb_solver_chk`` and
+``ayb_solver_sched_chk``. Both targets map their netlists when they are
+missing, and both are part of ``make gate-test-solver-parts`` and
+``make gate-reset-solver-parts``.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 20 62
