@@ -25,7 +25,8 @@ GATE_SOLVER_PARTS := ayb_solver_colbuf ayb_solver_lane ayb_solver_load ayb_solve
   ayb_solver_seq ayb_solver_shell
 
 # netlists and replaced RTL of each unit or part
-# This file is read before SYN_WORK is set, and rules below name netlists.
+# This file is included before SYN_WORK is set, and rules below name netlists,
+# so their folder is taken from BUILD.
 GATE_SYN_RESULTS := $(abspath $(BUILD))/syn/results/asap7
 gate_netlist = $(GATE_SYN_RESULTS)/$(1)/part/1_2_yosys.v
 gate_parts = $(filter-out $(GATE_RESET_RTL.$(2)),$(SYNTH_SUBPARTS.$(1)) $(1))
