@@ -2010,8 +2010,8 @@ The solver's own logic outside its parts (the loading ratio register and the
 selects between parts) is mapped alone as ``ayb_solver_shell``, with every
 sub-module a black box that stays RTL in both checks. The stitch keeps the
 ``LANE`` and ``TAG_W`` parameters on the shell's instances of the sequencers
-and lanes. The shell's build drops ``ayb_solver_chk`` and
-``ayb_solver_sched_chk``. Both targets map their netlists when they are
+and lanes. ``ayb_solver_chk`` reads only the solver's ports, so it stays bound
+to the shell, while ``ayb_solver_sched_chk`` is dropped. Both targets map their netlists when they are
 missing, and both are part of ``make gate-test-solver-parts`` and
 ``make gate-reset-solver-parts``.
 

@@ -56,6 +56,8 @@ GATE_NETLISTS.ayb_solver_seq := $(GATE_SEQ_PARTS:%=$(GATE_BUILD)/%.v)
 GATE_GLUE.ayb_solver_seq := dv/gate/ayb_solver_seq.v
 GATE_MODULE.ayb_solver_shell := ayb_solver
 GATE_STITCH_PARAMS.ayb_solver_shell := ayb_solver_seq.LANE ayb_solver_lane.TAG_W
+# The solver's checker reads only its ports, so it stays bound to the shell.
+GATE_KEPT_BINDS.ayb_solver_shell := ayb_solver_chk
 
 $(foreach part,$(GATE_SEQ_PARTS) ayb_solver_shell,$(call gate_netlist,$(part))): \
   $(call gate_netlist,%):
@@ -231,9 +233,11 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	  libraries="$(abspath $(GATE_BUILD))/$*/blocks/$$module/lib$$module.a $$libraries"; \
 	done; echo "$$wrappers" > $(GATE_BUILD)/$*/wrappers.f; echo "$$libraries" > $(GATE_BUILD)/$*/libraries.f
 	for checker in $(TB_CHECKERS); do \
-	  awk -v unbound="$(call gate_unbound,$*)" \
-	    'BEGIN { n = split(unbound, names, " "); for (i = 1; i <= n; i++) drop[names[i]] = 1 } \
-	     /^bind / { skip = ($$2 in drop); if (skip) print FILENAME ": " $$2 " " $$3 > "/dev/stderr" } \
+	  awk -v unbound="$(call gate_unbound,$*)" -v bound="$(GATE_KEPT_BINDS.$*)" \
+	    'BEGIN { n = split(unbound, names, " "); for (i = 1; i <= n; i++) drop[names[i]] = 1; \
+	       n = split(bound, names, " "); for (i = 1; i <= n; i++) keep[names[i]] = 1 } \
+	     /^bind / { skip = ($$2 in drop) && !($$3 in keep); \
+	       if (skip) print FILENAME ": " $$2 " " $$3 > "/dev/stderr" } \
 	     !skip { print } \
 	     skip && /^\);/ { skip = 0 }' $$checker > $(GATE_BUILD)/$*/checkers/$$(basename $$checker); \
 	done 2> $(GATE_BUILD)/$*/dropped_binds.txt
