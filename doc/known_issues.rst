@@ -112,22 +112,18 @@ Missed or unmeasured targets
        column buffers (425,156 cells), the eight lanes and the solver's own
        part (326,711 cells), and flattening the column buffers alone took
        3.8 GB, above the 5 GB that a gate-level build may use beside a layout
-       once the rest is added. Every solver part but the sequencer passes
-       ``adapt_sinr1`` (9,534 checks) alone, from a netlist of the present RTL
-       with the rest of the solver in RTL (``make gate-test-solver-parts``).
-       The column buffers' build took 3.1 GB and 30 minutes.
+       once the rest is added. Every solver part passes ``adapt_sinr1``
+       (9,578 checks) alone, from a netlist of the present RTL with the rest of
+       the solver in RTL (``make gate-test-solver-parts``), the eight
+       sequencers (one netlist per ``LANE``) and the solver's own logic (its
+       shell) included. The column buffers' build took 3.8 GB and 26 minutes.
    * - gate-level reset check of the whole solver
      - ``make gate-reset-ayb_solver`` has no result. A run with a 16 GB cap and
        no layout beside it was stopped by hand while Icarus Verilog was still
        compiling at 8.4 GB, so that it would end within the session, and a
-       stopped run is no pass. Every solver part but the sequencer passes alone
-       (``make gate-reset-solver-parts``), the column buffers at 4.6 GB and the
-       lanes at 4.3 GB.
-   * - gate level of the solver sequencer
-     - The sequencer (``ayb_solver_seq``) has run at gate level in neither
-       check. Each lane's copy has its own ``LANE`` value, so its eight copies
-       are mapped inside the solver's own part, which only the whole-solver
-       runs above would place at gate level.
+       stopped run is no pass. Every solver part passes alone (``make
+       gate-reset-solver-parts``), the sequencers and the shell included, the
+       column buffers at 4.6 GB and the lanes at 4.3 GB.
    * - gate-level reset check of ingest and the covariance estimator
      - Not run again from this revision's netlists, because in Icarus Verilog
        they need about 8 and 6 GB (10 to 14 KB a cell), over the 5 GB cap. Both
@@ -174,11 +170,12 @@ Weaknesses
   that gate-level build, so, for example, the column buffers' schedule
   assertions are not checked at gate level. The checkers bound to ``ayb_top``
   stay.
-* In ``make gate-test`` the register file, weight bank, ingest and covariance
-  estimator passed with Yosys's own Liberty import, before the cells were
-  written as their Liberty functions (``dv/gate/cell_functions.py``), and were
-  not run again with it. The combiner's tap products stay RTL in
-  ``make gate-reset``.
+* The combiner's tap products stay RTL in ``make gate-reset``.
+* Apart from the column buffers and the lanes, the solver's parts (the
+  sequencers and the shell included) run at gate level from netlists of their own
+  synthesis runs, not from the solver's own part that ``make synth`` times.
+* The shell's gate-level build drops ``ayb_solver_sched_chk``, because the nets
+  between the solver's parts are split into single bits in the netlist.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
