@@ -121,7 +121,9 @@ repeated sub-modules and its control part where one slice is over the limit.
 | weight solver | complex multiply-subtract from multiplier and adder blocks | 461 | not run | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | write unit `ayb_solver_write` | 17,855 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
 | weight solver | back substitution, pivot, reciprocal square root, lane from float blocks | 17,658, 2,795, 2,057, 25,085 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
-| weight solver | configuration store, load, Gram unit (f) | 56,916, 46,412, 51,179 | not laid out, over the limit | | | | no | | |
+| weight solver | configuration store `ayb_cfg_store` (f) | 57,159 | not laid out, +517 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_cfg_store` |
+| weight solver | Gram unit `ayb_solver_gram` (f) | 51,097 | not laid out, +679 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_gram` |
+| weight solver | load from multiplier, adder and fixed-to-float converter blocks | 11,967 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_load PNR_MACROS="ayb_fp_mul ayb_fp_add ayb_fp_from_fixed"` |
 | weight solver | column buffers `ayb_solver_colbuf` (f) | 425,156 | not laid out, +1,133 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_colbuf` |
 
 Rows without a note were laid out in this revision from a clean folder, with
@@ -139,8 +141,10 @@ the present configuration and SDC. The notes mark rows that are not:
 - (e) Placed and hold-repaired in an earlier revision, and killed twice in
   detailed routing by the out-of-memory killer.
 - (f) Its own logic, outside its float operators and RAMs, stays above the
-  40,000-cell limit, so it is not laid out. The column buffers have no
-  sub-modules and stand with their synthesis timing.
+  40,000-cell limit, so it is not laid out and stands with its synthesis timing
+  (`make synth`, which maps the Gram unit with its ten float operators, 94,705
+  cells in all). The configuration store and the column buffers have no
+  sub-modules but their RAMs.
 
 Cells of a part laid out from blocks count its own logic only. The pending rows
 (not run) are the next layouts to run, and `doc/known_issues.rst` gives each
