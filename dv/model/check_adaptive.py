@@ -56,6 +56,13 @@ EVENT_DELAY = 24  # clocks from a port event to its status bit
 TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
 READOUT_START = 142  # LOADING
 
+# Clocks from a port event to the first read that shows its status bit
+# (Interrupts): a partial beat in cycle c, a saturating ingest sample of the
+# beat in c and a saturating output sample of the beat on the beam ports in o.
+MISMATCH_FROM = 2
+ELEM_SAT_FROM = 5
+OVERFLOW_FROM = 1
+
 # Checks that fail on a listed known issue: reported, not counted as failures
 KNOWN_ISSUES = set()
 
@@ -102,6 +109,7 @@ TEST_CASES = {
     "adapt_gap_late": "adapt_i1",
     "adapt_gap_mismatch": "adapt_i2",
     "adapt_meet_control": "adapt_i1",
+    "adapt_range_fault": "adapt_i1",
 }
 
 
@@ -110,8 +118,15 @@ def pivot_last(result):
     return result.shared_fault and result.nonfinite and result.pivot == 63
 
 
+def range_fault(result):
+    """a range fault of beam 0 alone, with beam 1 solved"""
+    beams = result.beams
+    return not result.shared_fault and beams[0] is not None and beams[1] is not None \
+        and beams[0].cause == solver.CAUSE_RANGE and beams[1].cause == solver.CAUSE_NONE
+
+
 # Test name to the model result that its stimulus must reach in every solve
-CORNERS = {"adapt_pivot_last": pivot_last}
+CORNERS = {"adapt_pivot_last": pivot_last, "adapt_range_fault": range_fault}
 
 REG = scenario.regmap()
 BEAM_BASE = REG["AYB_REG_BEAM_BASE"]
@@ -343,6 +358,7 @@ class Checker:
         self.status_expect = []  # (cycle, status word)
         self.int_events = []  # (bit, cycle, uncertainty, exact port cycle)
         self.int_clears = []  # (cycle, mask)
+        self.port_flags = PortFlags()
         self.pending_reads = []
         self.release = 0
 
@@ -405,6 +421,8 @@ class Checker:
             return
         if addr == REG["AYB_REG_INT_STATUS"]:
             self.int_clears.append((cycle, data & access_mask(access["strb"])))
+        if addr == REG["AYB_REG_ELEM_SAT"]:
+            self.port_flags.elem_clears.append((cycle, data & access_mask(access["strb"])))
         if addr == REG["AYB_REG_ENGINE_CTRL"]:
             if data & 4 or (self.run and not data & 1):
                 self.abort(cycle)
@@ -725,7 +743,8 @@ class Checker:
     # LANES
     def take_beat(self, cycle, data):
         position = self.position
-        self.ingest.take(cycle, self.cal, self.align)
+        saturated, _ = self.ingest.take(cycle, self.cal, self.align)
+        self.port_flags.beat(cycle, saturated)
         index = self.counter
         self.beats[cycle] = (position, index)
 
@@ -964,6 +983,8 @@ class Checker:
                 self.apb_timing(cycle, log.taken[cycle], release)
                 self.apb(cycle, log.taken[cycle])
             self.cycle_events(cycle)
+            if cycle in log.lanes and 0 < log.lanes[cycle][0] < 0xFFFF:
+                self.port_flags.partial(cycle)
             if cycle in log.lanes and log.lanes[cycle][0] == 0xFFFF:
                 self.take_beat(cycle, log.lanes[cycle][1])
         epochs.append(self.close_epoch())
@@ -981,6 +1002,7 @@ class Checker:
             "x": self.ingest.aligned(),
             "int_events": self.int_events,
             "int_clears": self.int_clears,
+            "port_flags": self.port_flags,
         }
 
     # CHECKS
@@ -1155,8 +1177,96 @@ class Checker:
                            f"expected 0x{expected:08x}")
             elif addr == REG["AYB_REG_INT_STATUS"]:
                 self.check_int_status(cycle, seen, epoch)
+                self.check_port_bits(cycle, seen, epoch)
+                self.check_quiet_faults(cycle, seen, epoch)
+            elif addr == REG["AYB_REG_ELEM_SAT"]:
+                self.check_elem_sat(cycle, seen, epoch)
             elif addr >= BEAM_BASE:
                 self.check_beam_read(cycle, addr, seen, epoch)
+
+    # PORT STATUS BITS
+    def port_events(self, epoch):
+        """Add each beam's output saturations to the epoch's port flags, once.
+
+        The sat flag of every output sample comes from the bank that the swaps
+        give its position, as in check_outputs. Bank 0 holds zeros until the
+        first swap. A sample whose bank is not known, or whose seen bank differs,
+        gives an event of either value.
+        """
+        flags = epoch["port_flags"]
+        if flags.ready:
+            return flags
+        flags.ready = True
+        beats = epoch["beats"]
+        x_re, x_im = epoch["x"]
+        for b in range(2):
+            beam = epoch["beams"][b]
+            flip_at = sorted(((f["position"], f) for f in beam.flips), key=lambda item: item[0])
+            flip_positions = [fpos for fpos, _ in flip_at]
+            reset_bank = Bank()
+            groups = {}
+            for out_cycle, (_, tuser) in self.log.outs[b].items():
+                if out_cycle - LATENCY not in beats:
+                    continue
+                position, _ = beats[out_cycle - LATENCY]
+                for lane in range(2):
+                    last = bisect.bisect_right(flip_positions, position + lane) - 1
+                    bank, content = (flip_at[last][1]["bank"], flip_at[last][1]["content"]) \
+                        if last >= 0 else (0, reset_bank)
+                    if (tuser >> (2 * lane + 1) & 1) != bank or not content.known():
+                        flags.overflow(b, out_cycle, None)
+                        continue
+                    groups.setdefault(id(content), (content, []))[1].append(
+                        (position + lane, out_cycle))
+            for content, samples in groups.values():
+                positions = np.array([p for p, _ in samples], dtype=np.int64)
+                _, _, sat = combine(x_re, x_im, positions, content)
+                for (_, out_cycle), flag in zip(samples, sat):
+                    if flag:
+                        flags.overflow(b, out_cycle, True)
+        flags.sort()
+        self.figure(f"port events: {len(flags.mismatch[0])} partial beats, {len(flags.sat[0])} "
+                    f"beats with ingest saturation, output saturation in "
+                    f"{[len(set(o[0])) for o in flags.overflows]} beats, "
+                    f"{[len(set(o[1])) for o in flags.overflows]} more open")
+        return flags
+
+    def check_port_bits(self, cycle, seen, epoch):
+        """LANE_MISMATCH, ELEM_SAT and BEAMb_OVERFLOW at the cycles of Interrupts."""
+        flags = self.port_events(epoch)
+        bits = {REG["AYB_INT_LANE_MISMATCH"]: flags.mismatch, REG["AYB_INT_ELEM_SAT"]: flags.sat,
+                REG["AYB_INT_BEAM0_OVERFLOW"]: flags.overflows[0],
+                REG["AYB_INT_BEAM1_OVERFLOW"]: flags.overflows[1]}
+        for bit, events in bits.items():
+            clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1]
+            expected = sticky_state(events, clears, cycle)
+            if expected is not None:
+                self.check_known("port-bits", (seen >> bit & 1) == expected,
+                                 f"INT_STATUS bit {bit} read in cycle {cycle}: "
+                                 f"{seen >> bit & 1}, expected {expected} from the port events")
+
+    def check_elem_sat(self, cycle, seen, epoch):
+        flags = self.port_events(epoch)
+        for e in range(16):
+            clears = [c for c, mask in flags.elem_clears if mask >> e & 1]
+            expected = sticky_state(flags.elements[e], clears, cycle)
+            self.check_known("port-bits", (seen >> e & 1) == expected,
+                             f"ELEM_SAT bit {e} read in cycle {cycle}: {seen >> e & 1}, "
+                             f"expected {expected} from the ingest model")
+        self.check(seen >> 16 == 0, f"ELEM_SAT read in cycle {cycle}: 0x{seen:08x}, "
+                   f"bits above 15 set")
+
+    def check_quiet_faults(self, cycle, seen, epoch):
+        """SOLVE_FAULT and BEAMb_FAULT read 0 while no solve of the epoch has set them."""
+        if any(s.result == "unknown" for s in epoch["solves"]):
+            return
+        for bit in (REG["AYB_INT_SOLVE_FAULT"], REG["AYB_INT_BEAM0_FAULT"],
+                    REG["AYB_INT_BEAM1_FAULT"]):
+            if any(event[0] == bit for event in epoch["int_events"]):
+                continue
+            self.check_known("quiet-faults", not seen >> bit & 1,
+                             f"INT_STATUS bit {bit} read in cycle {cycle}: 1, expected 0 with "
+                             f"no fault in any solve")
 
     def check_solve_cycles(self, cycle, seen, allowed):
         """SOLVE_CYCLES against the specified value of the beams of a finished solve.
@@ -1406,6 +1516,53 @@ def event_state(c, window, exact, since, cycle):
     if since > c + window:
         return 0
     return 1 if cycle > c + window and kept else None
+
+
+class PortFlags:
+    """Events of the status bits that the lane and beam ports set.
+
+    Each event is the cycle from which a read shows it, in a list of certain
+    events or of uncertain ones, which may or may not have set the bit.
+    """
+
+    def __init__(self):
+        self.mismatch = ([], [])
+        self.sat = ([], [])
+        self.elements = [([], []) for _ in range(16)]
+        self.overflows = (([], []), ([], []))
+        self.elem_clears = []  # (cycle, mask) of ELEM_SAT writes
+        self.ready = False
+
+    def partial(self, cycle):
+        self.mismatch[0].append(cycle + MISMATCH_FROM)
+
+    def beat(self, cycle, saturated):
+        if saturated:
+            self.sat[0].append(cycle + ELEM_SAT_FROM)
+        for e in saturated:
+            self.elements[e][0].append(cycle + ELEM_SAT_FROM)
+
+    def overflow(self, b, out_cycle, certain):
+        self.overflows[b][0 if certain else 1].append(out_cycle + OVERFLOW_FROM)
+
+    def sort(self):
+        for events in (self.mismatch, self.sat, *self.elements, *self.overflows):
+            for firsts in events:
+                firsts.sort()
+
+
+def sticky_state(events, clears, cycle):
+    """A sticky bit read in cycle: 1, 0 or None where only an uncertain event sets it.
+
+    An event shows from its cycle f on. A clear taken in f - 1 or earlier
+    leaves it, and one taken in f or later, before the read, removes it.
+    """
+    last = max((c for c in clears if c < cycle), default=-1)
+    for state, firsts in zip((1, None), events):
+        n = bisect.bisect_right(firsts, last)
+        if n < len(firsts) and firsts[n] <= cycle:
+            return state
+    return 0
 
 
 def combine(x_re, x_im, positions, bank):

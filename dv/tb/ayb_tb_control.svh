@@ -28,13 +28,46 @@ task automatic control_write_partial(longint taken, logic [15:0] addr, logic [31
          "write 0x%04h meant for cycle %0d completed in cycle %0d", addr, taken, apb_done_cycle));
 endtask
 
+// one partial beat on the lanes in cycle at, with no other gap around it
+task automatic control_partial(longint at);
+  meet_before(at);
+  mismatch_permille = 1000;
+  @(posedge clk);
+  #1 mismatch_permille = 0;
+endtask
+
+// LANE_MISMATCH read in the cycle before it reads set and in that cycle, then
+// cleared in the cycle before and in that cycle
+task automatic control_mismatch_rounds();
+  longint at;
+  gap_permille = 0;
+  mismatch_permille = 0;
+  for (int offset = 1; offset <= 2; offset++) begin
+    wr(AYB_REG_INT_STATUS, 32'h1 << AYB_INT_LANE_MISMATCH);
+    at = cycle + 20;
+    fork
+      control_partial(at);
+      gap_read(at + offset, AYB_REG_INT_STATUS);
+    join
+  end
+  for (int offset = 1; offset <= 2; offset++) begin
+    wr(AYB_REG_INT_STATUS, 32'h1 << AYB_INT_LANE_MISMATCH);
+    at = cycle + 20;
+    fork
+      control_partial(at);
+      meet_write(at + offset, AYB_REG_INT_STATUS, 32'h1 << AYB_INT_LANE_MISMATCH);
+    join
+    rd_only(AYB_REG_INT_STATUS);
+  end
+endtask
+
 // ADAPTIVE WINDOWS WITH GAPS AND PARTIAL BEATS
 // Gaps and partial beats run through every window, read-out and solve. A
 // partial beat carries random payload and must count nowhere. SINGLE is taken
 // in a cycle with a partial beat and RUN in a gap cycle, so each window starts
 // at the next valid beat. The first swap offset is 12,000 valid beats, which
 // come about 14,000 cycles after the window end, so the swap is on time only if
-// the offset is counted in valid samples.
+// the offset is counted in valid samples. Lone partial beats close the test.
 task automatic test_adapt_gap_mismatch();
   max_cycles = 150000;
   adapt_setup("adapt_i2", "main", 2'b11, CONTROL_SWAP_OFFSET, AYB_WIN_INTERVAL_MIN);
@@ -56,6 +89,7 @@ task automatic test_adapt_gap_mismatch();
   end
   adapt_stop();
   rd_only(AYB_REG_INT_STATUS);
+  control_mismatch_rounds();
   tick(100);
 endtask
 
@@ -120,11 +154,34 @@ task automatic test_adapt_meet_control();
   tick(100);
 endtask
 
+// NORMALIZATION FAULT OF ONE BEAM
+// Beam 0 commits SH = 63, so SH - E is over 47 for every exponent below 16 and
+// its normalization falls back to the quiescent set, while beam 1 solves the
+// same window. Only beam 0's CFG_SCALE changes, and its Eq is kept.
+task automatic test_adapt_range_fault();
+  logic [31:0] scale;
+  max_cycles = 60000;
+  adapt_setup("adapt_i1", "main", 2'b11, AYB_SWAP_OFFSET_MAX);
+  rd(beam_addr(0, AYB_BEAM_CFG_SCALE), scale);
+  wr(beam_addr(0, AYB_BEAM_CFG_SCALE), {scale[31:14], 6'd63, scale[7:0]});
+  adapt_commit(0);
+  adapt_wait_commit(0);
+  wr(AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
+
+  adapt_start(1'b0);
+  adapt_wait_solve();
+  rd_only(AYB_REG_INT_STATUS);
+  adapt_collect(2'b11);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  tick(100);
+endtask
+
 task automatic run_control_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "adapt_gap_mismatch": test_adapt_gap_mismatch();
     "adapt_meet_control": test_adapt_meet_control();
+    "adapt_range_fault": test_adapt_range_fault();
     default: known = 1'b0;
   endcase
 endtask

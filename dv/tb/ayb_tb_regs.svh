@@ -7,6 +7,11 @@ localparam int REG_SOLVE_CYCLES_NONE = 13106;  // specified for no beam taking p
 localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
+// The read-out starts 142 cycles after the window-end beat (Solve and result)
+// and its phase takes 265 clocks (Weight solver, section Schedule).
+localparam int REG_READOUT_START = 142;
+localparam int REG_READOUT_CLOCKS = 265;
+localparam int REG_LATE_FROM = 3;  // start beat to WINDOW_LATE read set
 localparam int REG_POLL_GAP = 32;
 localparam int REG_WAITS = 1;  // register write, register read, refused access
 localparam int REG_READ_WAITS = 2;  // read of the weight bank or the configuration store
@@ -820,7 +825,10 @@ endtask
 task automatic test_int_engine();
   logic [31:0] data;
   logic [31:0] expected;
+  logic [31:0] low, high;
   longint unsigned start;
+  longint unsigned start_index;
+  longint run_taken, clear_taken, late_taken, late_start;
   longint seen, polls, commit_cycle;
   bit err;
   bit still_waiting;
@@ -999,8 +1007,53 @@ task automatic test_int_engine();
   reg_wait_window_end(start);
   tick(4);
   wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT);
-  reg_poll_int(AYB_INT_WINDOW_LATE, 2000, "RUN set in the read-out", seen);
-  measure($sformatf("WINDOW_LATE seen %0d cycles after the window-end beat", seen - reg_end_cycle));
+  run_taken   = apb_done_cycle - 1;
+  late_taken  = -1;
+  clear_taken = run_taken;
+  while (late_taken < 0 && cycle < run_taken + 2000) begin
+    reg_read(AYB_REG_INT_STATUS, data);
+    if (data[AYB_INT_WINDOW_LATE]) late_taken = apb_done_cycle - 1;
+    else clear_taken = apb_done_cycle - 1;
+  end
+  reg_expect(late_taken >= 0, "RUN set in the read-out: WINDOW_LATE not set within 2,000 cycles");
+  measure($sformatf(
+          "WINDOW_LATE seen %0d cycles after the window-end beat", late_taken + 1 - reg_end_cycle));
+
+  // deferred start beat, from the WIN_END of its window
+  // The stream has no gaps, so the beat of index X is on the ports in cycle
+  // last_beat_cycle - (last_index - X) / 2.
+  wr(AYB_REG_INT_STATUS, 32'h1 << AYB_INT_WINDOW_END);
+  reg_poll_int(AYB_INT_WINDOW_END, REG_WINDOW_BEATS + 2000, "deferred window end", seen);
+  reg_read(AYB_REG_WIN_END_LO, low);
+  reg_read(AYB_REG_WIN_END_HI, high);
+  start_index = ({high[15:0], low} - 48'(2 * REG_WINDOW_BEATS)) & 64'hFFFF_FFFF_FFFF;
+  late_start  = last_beat_cycle - longint'((last_index - start_index) & 64'hFFFF_FFFF_FFFF) / 2;
+  measure($sformatf(
+          "deferred start beat %0d cycles after the window-end beat, RUN taken %0d cycles after it",
+          late_start - reg_end_cycle,
+          run_taken - reg_end_cycle
+          ));
+  reg_expect(late_start > run_taken, $sformatf(
+             "deferred start beat in cycle %0d, not after the RUN write taken in cycle %0d",
+             late_start,
+             run_taken
+             ));
+  reg_expect(
+      late_start >= reg_end_cycle + REG_READOUT_START + 1 &&
+                 late_start <= reg_end_cycle + REG_READOUT_START + REG_READOUT_CLOCKS,
+      $sformatf(
+      "deferred start beat %0d cycles after the window-end beat, expected %0d to %0d",
+      late_start - reg_end_cycle,
+      REG_READOUT_START + 1,
+      REG_READOUT_START + REG_READOUT_CLOCKS
+      ));
+  reg_expect(clear_taken < late_start + REG_LATE_FROM && late_taken >= late_start + REG_LATE_FROM,
+             $sformatf(
+             "WINDOW_LATE read clear in cycle %0d and set in cycle %0d, start beat in cycle %0d",
+             clear_taken,
+             late_taken,
+             late_start
+             ));
   wr(AYB_REG_ENGINE_CTRL, 32'h0);
   tick(REG_ABORT_STOP + REG_EVENT_DELAY + 1);
   reg_expect_int(AYB_INT_ABORT_DONE, 1'b1, "RUN cleared");
