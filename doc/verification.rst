@@ -456,7 +456,8 @@ each case as listed. A later seed keeps the beams, powers and loading, draws new
 noise and tone phases, and moves every interferer by up to 3 degrees in theta and
 6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
 Every adaptive test runs on seeds 1 and 2, except the tests of meeting points
-(``adapt_meet_*`` and ``adapt_gap_*``) and ``adapt_pivot_last``, which run on seed 1.
+(``adapt_meet_*`` and ``adapt_gap_*``), ``adapt_pivot_last`` and
+``adapt_range_fault``, which run on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -477,6 +478,11 @@ Cholesky solve (``lcmv.py``), and checks:
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits, and the SWAP, LATE and
   DISCARD bits of both beams also when the model expects no event,
+* SOLVE_FAULT and BEAMb_FAULT clear in every INT_STATUS read while no solve of
+  the run has faulted,
+* LANE_MISMATCH, ELEM_SAT and BEAMb_OVERFLOW of INT_STATUS and every bit of the
+  ELEM_SAT register at the cycles of the Interrupts table (see *Port status bits
+  in adaptive runs*),
 * BEAM_STATUS.COMMIT_BUSY against the last commit of the beam (see *End of a
   solve of both beams*).
 
@@ -664,7 +670,8 @@ the number of expectations that held.
        cause 1), zero data with no beam taking part (SOLVE_FAULT with ``irq``,
        SOLVE_STATUS with NONFINITE and pivot 0, both causes 0, SOLVE_CYCLES
        13,106, no beam interrupt),
-       RUN set during a read-out (WINDOW_LATE), RUN cleared (ABORT_DONE)
+       RUN set during a read-out (WINDOW_LATE), the deferred start beat from
+       the WIN_END of its window, RUN cleared (ABORT_DONE)
      - solve cycles, commit timing
    * - ``reset_alone``
      - 1, 2
@@ -1555,7 +1562,8 @@ adaptive checker judges them.
        with a swap offset of 24,000 samples. The stream reaches that sample
        about 14,000 cycles after the window end, so the swap is on time only if
        the offset counts valid samples. Then RUN at interval 270 is taken in a
-       gap cycle, with two solves at a swap offset of 28,800
+       gap cycle, with two solves at a swap offset of 28,800. Four lone partial
+       beats on a gapless stream close the test
    * - ``adapt_meet_control``
      - 1
      - scenario ``adapt_i1`` with both beams adaptive and a swap offset of 0.
@@ -1620,6 +1628,138 @@ were not rerun, because their model did not change.
        whose checker and lane table take partial beats as valid beats reports
        907 on the ``adapt_gap_mismatch`` log. Both copies were kept outside the
        repository
+
+Port status bits, a beam range fault and the deferred start
+-----------------------------------------------------------
+
+Port status bits in adaptive runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive checker used to compare neither the ELEM_SAT register nor the
+LANE_MISMATCH, ELEM_SAT and BEAMb_OVERFLOW bits of INT_STATUS, so
+``adapt_full`` and ``adapt_gap_mismatch`` read them unchecked. It now checks every
+read of them at the cycles of the Interrupts table of the interface
+specification:
+
+* a partial beat on the lanes in cycle c shows from a read taken in c + 2,
+* a saturating ingest sample of the valid beat in cycle c shows in INT_STATUS and
+  in its element's ELEM_SAT bit from c + 5,
+* a saturating output sample of the beat on the beam ports in cycle o shows in
+  BEAMb_OVERFLOW from o + 1.
+
+A clear taken in that cycle or later removes the event, and one taken in the
+cycle before leaves it. The ingest saturation comes from the streaming model's
+ingest (``Ingest``), the code that the ``saturation`` test uses. The output
+saturation comes from the banks that the expected swaps make live, as in the
+output comparison, with bank 0 holding zeros until the first swap. A sample
+whose bank holds a word of either value, or whose ``tuser`` bank bit differs
+from the expected one, leaves the bit open, and the bank mismatch fails the run
+by itself. The checker also expects SOLVE_FAULT and BEAMb_FAULT clear in every
+INT_STATUS read while no solve of the run has faulted.
+
+``adapt_gap_mismatch`` now ends with four lone partial beats on an otherwise
+gapless stream. LANE_MISMATCH is read in the cycle after each beat and in the
+cycle after that, and it is cleared in those two cycles with a read afterwards.
+No adaptive test reads ELEM_SAT in the cycles around its set cycle, because
+``adapt_full`` saturates nearly every beat, and no adaptive test saturates an
+output sample, so BEAMb_OVERFLOW is only checked clear in adaptive runs.
+
+Normalization fault of one beam
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The beam fault cause 4 (exponent or shift out of range) was driven only by the
+solver unit testbench. ``adapt_range_fault`` reaches it at the top level through
+the registers with plant data. In scenario ``adapt_i1`` the solved exponent E is
+-5, and beam 0 commits SH = 63 with its Eq kept, so SH - E is 68, over 47.
+Beam 1 keeps its shift and solves the same window. The checker requires that
+the model gives cause 4 on beam 0 and cause 0 on beam 1, with no shared fault,
+so the stimulus cannot drift into a clean solve unnoticed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_range_fault``
+     - 1
+     - scenario ``adapt_i1`` with both beams adaptive and a swap offset of
+       28,800. Beam 0's CFG_SCALE is read and written back with SH = 63, and
+       beam 0 commits again. One SINGLE window, then SOLVE_STATUS, INT_STATUS,
+       both live banks after both swaps, and the outputs of both beams
+
+The checker compares SOLVE_STATUS (cause 4 on beam 0, BEAM0_FAULT, no shared
+fault), BEAM0_FAULT set with SOLVE_FAULT and BEAM1_FAULT clear, beam 0's live
+bank bit-exact against the committed quiescent set with SH = 63, beam 1's live
+bank against the solver model with its SINR and constraint residuals, and every
+output sample of both beams.
+
+Deferred window start
+~~~~~~~~~~~~~~~~~~~~~
+
+When RUN is set during the read-out of a single window, the interface
+specification moves the start to the first valid beat after the read-out and
+sets WINDOW_LATE, which reads set from 3 cycles after that beat. ``int_engine``
+used to check only that WINDOW_LATE was set. It now reads INT_STATUS back to
+back after the RUN write, takes the deferred start beat s from the WIN_END of
+that window (the stream has no gaps, so an index gives its cycle) and checks
+that:
+
+* s is later than the cycle of the RUN write,
+* the last read that saw WINDOW_LATE clear was taken before s + 3 and the first
+  that saw it set in s + 3 or later,
+* s lies 143 to 407 cycles after the window-end beat c of the single window.
+
+The interface specification does not give the cycle in which the read-out ends.
+The bounds come from the read-out start in c + 142 (*Solve and result*) and the
+265 clocks of the phase "read-out, conversion and loading" in *Weight solver*
+(section Schedule), which ends in c + 406. The exact beat is therefore not
+checked, only this range.
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build TB_JOBS=2`` and ran each changed test
+alone with ``dv/tb/run_tests.py``. Because the checker changed, we then ran
+every adaptive entry of ``TB_TESTS`` with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - ``adapt_range_fault``
+     - passes with 15,828 checks in 33,671 cycles. SOLVE_STATUS gives cause 4 on
+       beam 0 and 0 on beam 1, both beams swap on time, 1,514 output samples of
+       each beam match the model, and beam 1's SINR is 13.23 dB against
+       13.23 dB in double precision. Simulation and check took 13.3 s of CPU
+       time (user and system)
+   * - ``int_engine``
+     - passes on seeds 1 and 2. The deferred start beat is 403 cycles after the
+       window-end beat, with RUN taken 6 cycles after it, and WINDOW_LATE is
+       first seen by the read taken 408 cycles after it. The test took 42.1 and
+       43.7 s of CPU time on seeds 1 and 2, against 41.1 and 41.0 s with the
+       testbench before the change
+   * - ``adapt_gap_mismatch``
+     - passes with 46,808 checks, against 28,915 in the run of *Lane errors
+       and engine control in adaptive runs*.
+       LANE_MISMATCH reads 0 in the cycle after a lone partial beat and 1 in the
+       cycle after that, a clear in the cycle after the beat leaves it set and
+       one a cycle later clears it. 28.0 s of CPU time
+   * - all adaptive entries
+     - 66 runs, all pass with no KNOWN check, in 1,750 s with two jobs and
+       2,229 s of CPU time. This run used the testbench before the lone partial
+       beats were added to ``adapt_gap_mismatch`` and before one unchecked
+       CFG_SCALE read was dropped from ``adapt_range_fault``. Both tests were
+       run again alone afterwards, as above
+   * - altered checkers
+     - copies of the checker kept outside the repository. With the set cycle
+       of LANE_MISMATCH moved to c + 1 or c + 3 they report 2 and 3 misses on
+       the ``adapt_gap_mismatch`` log. Without the partial-beat events they
+       report 2,545 misses on an ``adapt_gap_mismatch`` log, and without the
+       ingest saturation events 899 on the ``adapt_full`` log
 
 Covariance estimator unit test
 ------------------------------
