@@ -536,7 +536,10 @@ because they run in parallel and idle OpenBLAS threads spin on a loaded machine.
      - dead element: zero loading falls back with the pivot index, nonzero loading
        solves and meets the SINR and constraint checks
    * - ``adapt_full``
-     - full-scale interferer saturating the front end during the window
+     - full-scale interferer saturating the front end during the window, then
+       four rounds in which element 0's calibration goes from 0 to a gain of
+       (2, 2) while every other element's is 0, with INT_STATUS or ELEM_SAT read
+       4 or 5 cycles after that beat
    * - ``adapt_swap_last``
      - a manual swap on the window's last snapshot and on the odd index after the
        next one, while the other beam adapts
@@ -1657,12 +1660,20 @@ from the expected one, leaves the bit open, and the bank mismatch fails the run
 by itself. The checker also expects SOLVE_FAULT and BEAMb_FAULT clear in every
 INT_STATUS read while no solve of the run has faulted.
 
-``adapt_gap_mismatch`` now ends with four lone partial beats on an otherwise
-gapless stream. LANE_MISMATCH is read in the cycle after each beat and in the
-cycle after that, and it is cleared in those two cycles with a read afterwards.
-No adaptive test reads ELEM_SAT in the cycles around its set cycle, because
-``adapt_full`` saturates nearly every beat, and no adaptive test saturates an
-output sample, so BEAMb_OVERFLOW is only checked clear in adaptive runs.
+Three tests now end with reads at these cycles, each in its own round:
+
+* ``adapt_gap_mismatch`` puts four lone partial beats on an otherwise gapless
+  stream. LANE_MISMATCH is read in the cycle after a beat and in the cycle after
+  that, and it is cleared in those two cycles with a read afterwards.
+* ``adapt_full`` switches element 0's calibration on in cycle c, with every
+  other element's at 0, and reads INT_STATUS or ELEM_SAT in c + 4 or c + 5. The
+  stimulus does not force that beat to saturate. The checker takes the
+  saturation of every beat from the model, so a round whose first beat does not
+  saturate checks a later set cycle instead.
+* ``adapt_range_fault`` turns beam 0 manual after its solve, fills its shadow
+  with weights of 32,767, zero exponent, shift and TTD, and swaps to it at an
+  even index and back 64 beats later, twice. INT_STATUS is read in the cycle of
+  the first output beat formed by that bank and in the cycle after it.
 
 Normalization fault of one beam
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1687,7 +1698,8 @@ so the stimulus cannot drift into a clean solve unnoticed.
      - scenario ``adapt_i1`` with both beams adaptive and a swap offset of
        28,800. Beam 0's CFG_SCALE is read and written back with SH = 63, and
        beam 0 commits again. One SINGLE window, then SOLVE_STATUS, INT_STATUS,
-       both live banks after both swaps, and the outputs of both beams
+       both live banks after both swaps, and the outputs of both beams. Then
+       the overflow rounds above on beam 0
 
 The checker compares SOLVE_STATUS (cause 4 on beam 0, BEAM0_FAULT, no shared
 fault), BEAM0_FAULT set with SOLVE_FAULT and BEAM1_FAULT clear, beam 0's live
@@ -1731,17 +1743,24 @@ every adaptive entry of ``TB_TESTS`` with two jobs.
    * - item
      - result
    * - ``adapt_range_fault``
-     - passes with 15,828 checks in 33,671 cycles. SOLVE_STATUS gives cause 4 on
-       beam 0 and 0 on beam 1, both beams swap on time, 1,514 output samples of
-       each beam match the model, and beam 1's SINR is 13.23 dB against
-       13.23 dB in double precision. Simulation and check took 13.3 s of CPU
-       time (user and system)
+     - passes with 16,027 checks in 34,221 cycles. SOLVE_STATUS gives cause 4
+       on beam 0 and 0 on beam 1, both beams swap on time, 2,614 output samples
+       of each beam match the model (128 saturated beats of beam 0 among
+       them), and beam 1's SINR is 13.23 dB against 13.23 dB in double
+       precision. BEAM0_OVERFLOW reads 0 in the cycle of the first saturated
+       output beat and 1 in the cycle after it. Simulation and check took
+       15.8 s of CPU time (user and system)
    * - ``int_engine``
      - passes on seeds 1 and 2. The deferred start beat is 403 cycles after the
        window-end beat, with RUN taken 6 cycles after it, and WINDOW_LATE is
        first seen by the read taken 408 cycles after it. The test took 42.1 and
        43.7 s of CPU time on seeds 1 and 2, against 41.1 and 41.0 s with the
        testbench before the change
+   * - ``adapt_full``
+     - passes on seeds 1 and 2 with 15,924 checks. INT_STATUS.ELEM_SAT and
+       ELEM_SAT bit 0 read 0 four cycles after the calibration write and 1
+       five cycles after it, so every round saturated in its first beat.
+       16.2 and 16.5 s of CPU time on seeds 1 and 2
    * - ``adapt_gap_mismatch``
      - passes with 46,808 checks, against 28,915 in the run of *Lane errors
        and engine control in adaptive runs*.
@@ -1750,16 +1769,19 @@ every adaptive entry of ``TB_TESTS`` with two jobs.
        one a cycle later clears it. 28.0 s of CPU time
    * - all adaptive entries
      - 66 runs, all pass with no KNOWN check, in 1,750 s with two jobs and
-       2,229 s of CPU time. This run used the testbench before the lone partial
-       beats were added to ``adapt_gap_mismatch`` and before one unchecked
-       CFG_SCALE read was dropped from ``adapt_range_fault``. Both tests were
-       run again alone afterwards, as above
+       2,229 s of CPU time. This run used the present checker and the
+       testbench before the closing rounds were added to
+       ``adapt_gap_mismatch``, ``adapt_full`` and ``adapt_range_fault``. Those
+       three tests were run again alone afterwards, as above
    * - altered checkers
      - copies of the checker kept outside the repository. With the set cycle
        of LANE_MISMATCH moved to c + 1 or c + 3 they report 2 and 3 misses on
-       the ``adapt_gap_mismatch`` log. Without the partial-beat events they
-       report 2,545 misses on an ``adapt_gap_mismatch`` log, and without the
-       ingest saturation events 899 on the ``adapt_full`` log
+       the ``adapt_gap_mismatch`` log, with that of ELEM_SAT moved to c + 4
+       or c + 6 two misses each on the ``adapt_full`` log, and with that of
+       BEAMb_OVERFLOW moved to o or o + 2 one miss each on the
+       ``adapt_range_fault`` log. Without the partial-beat events they report
+       2,545 misses on an earlier ``adapt_gap_mismatch`` log, and without the
+       ingest saturation events 899 on an earlier ``adapt_full`` log
 
 Covariance estimator unit test
 ------------------------------

@@ -302,6 +302,8 @@ task automatic test_adapt_full();
   adapt_collect(2'b11);
   rd_only(AYB_REG_ELEM_SAT);
   rd_only(AYB_REG_INT_STATUS);
+  control_sat_rounds(32'h7FFF_7FFF);
+  rd_only(AYB_REG_ELEM_SAT);
   tick(100);
 endtask
 

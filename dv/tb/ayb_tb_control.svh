@@ -61,6 +61,50 @@ task automatic control_mismatch_rounds();
   end
 endtask
 
+// ELEM_SAT and INT_STATUS read in the cycles before and in which they read set
+// Element 0's calibration goes from 0 to a full-scale gain in cycle at, so its
+// ingest saturates from that beat on if the plant data reach full scale.
+task automatic control_sat_rounds(logic [31:0] gain);
+  longint at;
+  for (int e = 0; e < AYB_NUM_ELEM; e++) wr(elem_addr(e, AYB_ELEM_CAL), 32'h0);
+  for (int round = 0; round < 4; round++) begin
+    tick(20);
+    wr(AYB_REG_ELEM_SAT, 32'hFFFF);
+    wr(AYB_REG_INT_STATUS, 32'h1 << AYB_INT_ELEM_SAT);
+    at = cycle + 20;
+    meet_write(at, elem_addr(0, AYB_ELEM_CAL), gain);
+    gap_read(at + 4 + round % 2, round < 2 ? AYB_REG_INT_STATUS : AYB_REG_ELEM_SAT);
+    wr(elem_addr(0, AYB_ELEM_CAL), 32'h0);
+  end
+endtask
+
+// BEAMb_OVERFLOW read in the cycle of the first saturating output beat and in
+// the cycle after it
+// The beam is manual, and its shadow holds full-scale weights with no shift.
+// Each round swaps to that bank at an even index and back 64 beats later.
+task automatic control_overflow_rounds(int beam);
+  longint at;
+  longint unsigned index;
+  for (int i = 0; i < AYB_NUM_DOF; i++)
+    wr(beam_addr(beam, AYB_BEAM_SHADOW_W + 16'(4 * i)), 32'h0000_7FFF);
+  wr(beam_addr(beam, AYB_BEAM_SHADOW_SCALE), 32'h0);
+  wr(beam_addr(beam, AYB_BEAM_SHADOW_TTD_LO), 32'h0);
+  wr(beam_addr(beam, AYB_BEAM_SHADOW_TTD_HI), 32'h0);
+  meet_ref_last_beat();
+  for (int round = 0; round < 2; round++) begin
+    wr(AYB_REG_INT_STATUS, 32'h1 << (AYB_INT_BEAM0_OVERFLOW + beam));
+    at = cycle + 40;
+    index = meet_index_at(at);
+    wr(beam_addr(beam, AYB_BEAM_ARM_HI), 32'(index >> 32));
+    wr(beam_addr(beam, AYB_BEAM_ARM_LO), index[31:0]);
+    gap_read(at + AYB_LATENCY + round, AYB_REG_INT_STATUS);
+    index = meet_index_at(at + AYB_SNAP_PERIOD);
+    wr(beam_addr(beam, AYB_BEAM_ARM_HI), 32'(index >> 32));
+    wr(beam_addr(beam, AYB_BEAM_ARM_LO), index[31:0]);
+    tick(AYB_SNAP_PERIOD + AYB_LATENCY + 20);
+  end
+endtask
+
 // ADAPTIVE WINDOWS WITH GAPS AND PARTIAL BEATS
 // Gaps and partial beats run through every window, read-out and solve. A
 // partial beat carries random payload and must count nowhere. SINGLE is taken
@@ -157,7 +201,8 @@ endtask
 // NORMALIZATION FAULT OF ONE BEAM
 // Beam 0 commits SH = 63, so SH - E is over 47 for every exponent below 16 and
 // its normalization falls back to the quiescent set, while beam 1 solves the
-// same window. Only beam 0's CFG_SCALE changes, and its Eq is kept.
+// same window. Only beam 0's CFG_SCALE changes, and its Eq is kept. Beam 0 then
+// turns manual and swaps to a saturating bank and back, twice.
 task automatic test_adapt_range_fault();
   logic [31:0] scale;
   max_cycles = 60000;
@@ -173,6 +218,11 @@ task automatic test_adapt_range_fault();
   rd_only(AYB_REG_INT_STATUS);
   adapt_collect(2'b11);
   rd_only(AYB_REG_SOLVE_STATUS);
+
+  // beam 0 manual with a saturating bank
+  adapt_mode(0, 1'b0);
+  control_overflow_rounds(0);
+  rd_only(AYB_REG_INT_STATUS);
   tick(100);
 endtask
 
