@@ -1768,11 +1768,8 @@ every adaptive entry of ``TB_TESTS`` with two jobs.
        cycle after that, a clear in the cycle after the beat leaves it set and
        one a cycle later clears it. 28.0 s of CPU time
    * - all adaptive entries
-     - 66 runs, all pass with no KNOWN check, in 1,750 s with two jobs and
-       2,229 s of CPU time. This run used the present checker and the
-       testbench before the closing rounds were added to
-       ``adapt_gap_mismatch``, ``adapt_full`` and ``adapt_range_fault``. Those
-       three tests were run again alone afterwards, as above
+     - 66 runs, all pass with no KNOWN check, in 1,207 s with two jobs and
+       2,333 s of CPU time, with the present checker and testbench
    * - altered checkers
      - copies of the checker kept outside the repository. With the set cycle
        of LANE_MISMATCH moved to c + 1 or c + 3 they report 2 and 3 misses on
