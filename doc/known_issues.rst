@@ -180,10 +180,10 @@ Weaknesses
   commit with unequal values is always refused. The check stays in the register
   file and its branch is excluded from coverage with this reason.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
-  ``round_floor``, whose patterns are fixed, ``adapt_pivot_last`` and the tests
-  of meeting points (``meet_reset_hold`` and the ``adapt_meet_*`` and
-  ``adapt_gap_*`` tests) on one. Wider seed
-  coverage comes only from ``make test-soak``, which is run by hand outside CI.
+  ``round_floor``, whose patterns are fixed, ``adapt_pivot_last``,
+  ``adapt_range_fault`` and the tests of meeting points (``meet_reset_hold`` and
+  the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
+  comes only from ``make test-soak``, which is run by hand outside CI.
 * For a clear of ADAPTIVE before a beam's last shadow write, the adaptive
   checker takes the order of the bank writes (the 64 weights, then the scale
   with the TTD, one write per cycle) from *Weight solver*, section Schedule,
@@ -249,3 +249,17 @@ Weaknesses
   revision's layouts (the weight bank's +17 ps among them), under the 25 ps
   margin to which the clock tree stage repairs it, because extraction after
   routing moves it. No layout has negative hold.
+* The interface specification does not give the cycle in which the read-out of a
+  window ends, so ``int_engine`` checks the start beat of a window deferred
+  behind the read-out only within 143 to 407 cycles after the window-end beat,
+  from the read-out start in *Solve and result* and the phase length in *Weight
+  solver* (section Schedule). The runs show it 403 cycles after.
+* The adaptive checker does not model a WIN_INTERVAL write that puts the next
+  window start at or behind the snapshot periods already counted (the rule is in
+  *Solve and result*). It fails a run that makes one, and no test drives it.
+* Once the engine has run, both models accept a CFG_C or CFG_QW read with up to
+  515 wait states, and the adaptive checker accepts a write with up to 257. The
+  rule that the engine's own reads of the committed copy never delay the host
+  is therefore not checked.
+* The interface specification does not give the cycle from which WIN_END reads
+  the counter index of a new window-end beat.
