@@ -25,14 +25,10 @@ LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
 # SOLVE_CYCLES of the interface specification by the beams taking part
 SOLVE_CYCLES = {(0, 1): 13231, (0,): 13165, (1,): 13167, (): 13106}
-# Clocks from the window-end beat to the last shadow write of each beam. The bank
-# is written beam 0 first (Weight solver, section Schedule), so beam 0 ends where
-# it ends alone and beam 1 ends the solve.
-LAST_WRITE = {
-    (0, 1): {0: SOLVE_CYCLES[(0,)], 1: SOLVE_CYCLES[(0, 1)]},
-    (0,): {0: SOLVE_CYCLES[(0,)]},
-    (1,): {1: SOLVE_CYCLES[(1,)]},
-}
+# Write phase of a solve (Solve and result): it starts this many clocks after
+# the window-end beat and gives each beam a slot, beam 0 first.
+WRITE_PHASE = 13101
+PHASE_TAIL = 2  # the phase ends this many cycles after the last cycle of beam 1's slot
 SINR_MARGIN_DB = 0.5
 CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
@@ -40,17 +36,21 @@ SNAP_PERIOD = 64
 WIN_SNAPS = 256
 STATE_WINDOW = 3  # clocks around a solve event in which reads are not compared
 # A swap beat in cycle s is decided in s + 1, and a shadow write taken then still
-# lands in the bank that goes live (Ownership of the shadow). From s + 2 the
-# roles have changed and SHADOW_BUSY reads high up to s + 8.
+# lands in the bank that goes live (Ownership of the shadow). Reads see the new
+# roles from s + 2, and SHADOW_BUSY reads high from s + 2 to s + 8.
 SWAP_DECIDE = 1
 SHADOW_BUSY = (2, 8)
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
-ABORT_WINDOW = 16
-ABORT_STOP = 8  # an abort stops the solve and its writes within this many clocks
-COPY_MIN = 257  # a commit taken with the engine idle takes effect this many clocks later
-COPY_MAX = 260  # at the latest
-SOLVE_UPDATE = 8  # clocks after the counted cycle in which the solve status may still read old
-EVENT_DELAY = 24  # clocks from a port event to its status bit
+COPY_LENGTH = 256  # a copy that starts in cycle k takes effect in k + 256
+COPY_FROM_START = 4  # copy start after the start beat of a configuration point
+COPY_FROM_PHASE = 3  # and after the end of the write phase of the solve before
+# Cycles from an event to the first read that shows its INT_STATUS bit
+# (Interrupts). The solve bits count from the end of the write phase.
+INT_FROM = {"SWAP": 3, "LATE": 3, "DISCARD": 3, "ARM_CANCEL": 3, "WINDOW_END": 3,
+            "ABORT_DONE": 4, "COMMIT": 2, "SOLVE": 2}
+STATUS_FROM = 1  # SOLVE_STATUS and SOLVE_CYCLES after the end of the write phase
+ABORT_STATUS = (2, 3)  # registers and bits after an abort before the phase ends
+AUTO_FROM = 3  # AUTO of a taking-part beam reads set from c + 3
 # Settings of a solve, counted in clocks after its window-end beat. Accesses
 # taken up to these cycles count for the window (Solve and result).
 TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
@@ -100,6 +100,9 @@ TEST_CASES = {
     "adapt_pivot_last": "adapt_i1",
     "adapt_gap_clear": "adapt_i1",
     "adapt_gap_late": "adapt_i1",
+    "adapt_commit_bound": "adapt_i3",
+    "adapt_commit_gap": "adapt_i3",
+    "adapt_status_edges": "adapt_i3",
 }
 
 
@@ -248,10 +251,67 @@ class Solve:
         self.loading = 0
         self.swap_offset = 0
         self.aborted = False
-        self.leave_cycle = None  # last clear of ADAPTIVE of a taking-part beam
+        self.abort_cycle = None  # abort after the end, before the write phase ended
+        self.leaves = {}  # cycle of each clear of ADAPTIVE of a taking-part beam
         self.before = {}  # shadow of each beam before the result was written
+        self.slots = {}  # per beam: write cycle of each weight, of the scale, slot end
+        self.phase_end = None
+        self.wrote = False
         self.done_cycle = None
         self.result = None
+
+    def schedule(self):
+        """Shadow writes of the solve from the write phase table (Solve and result).
+
+        A beam takes part in its slot when it was adaptive at the window end and
+        its ADAPTIVE was not cleared before the slot starts. A clear in the slot
+        keeps the weights written up to the clear and ends the slot two cycles
+        later. The solve ends at its last write, at a clear of beam 1 between
+        beam 0's last write and its own first, or with the phase if no beam wrote.
+        """
+        start = self.end_cycle + WRITE_PHASE
+        last_write = None
+        end = None
+        for b in range(2):
+            leave = self.leaves.get(b)
+            part = b in self.end_participants and (leave is None or leave >= start)
+            if part and (leave is None or leave >= start + 64):
+                writes = [start + i for i in range(64)]
+                scale = start + 64
+                slot_end = start + 65
+            elif part:
+                writes = [start + i for i in range(leave - start + 1)]
+                scale = None
+                slot_end = leave + 2
+            else:
+                writes = []
+                scale = None
+                slot_end = start + 1
+            self.slots[b] = {"start": start, "writes": writes, "scale": scale}
+            if b == 1 and last_write is not None and 1 in self.end_participants and \
+                    leave is not None and last_write < leave < start:
+                end = leave
+            if writes:
+                last_write = scale if scale is not None else writes[-1]
+            start = slot_end + 1
+        self.phase_end = start - 1 + PHASE_TAIL
+        self.wrote = last_write is not None
+        if end is None:
+            end = last_write if last_write is not None else self.phase_end
+        self.done_cycle = end
+
+    def last_write(self, b):
+        """Cycle of beam b's last shadow write, None if it writes nothing."""
+        slot = self.slots.get(b)
+        if slot is None or not slot["writes"]:
+            return None
+        return slot["scale"] if slot["scale"] is not None else slot["writes"][-1]
+
+    def word_cycles(self, b):
+        """Write cycle of each weight and of the scale with the TTD, None if unwritten."""
+        slot = self.slots[b]
+        weights = slot["writes"] + [None] * (64 - len(slot["writes"]))
+        return weights, slot["scale"]
 
 
 class Checker:
@@ -295,29 +355,6 @@ class Checker:
                 self.cycle_reads.append((cycle, access["rdata"]))
         return self.cycle_reads[0][1] if self.cycle_reads else None
 
-    def shorten_solve(self, solve, cycle):
-        """Move the end of a solve that a beam left to the SOLVE_CYCLES read later.
-
-        How much earlier the solve ends depends on when the beam left, which the
-        specification leaves open, and check_solve_cycles bounds the value read.
-        Beam 0 is written first, so its last write does not move. If beam 1
-        stays, its last write is the last one of the solve and the read gives it.
-        """
-        done = solve.end_cycle + self.solve_length(solve.end_cycle)
-        if done <= cycle:
-            return
-        solve.done_cycle = done
-        beam = self.beams[1]
-        if beam.auto is not None and beam.auto["solve"] is solve:
-            beam.auto["ready"] = done
-
-    def solve_length(self, end_cycle):
-        """SOLVE_CYCLES of the solve whose window ended in that cycle, as read later."""
-        for cycle, value in self.cycle_reads:
-            if cycle > end_cycle + value:
-                return value
-        return self.solve_cycles if self.solve_cycles else ADAPT_LIMIT
-
     # STATE
     def reset_state(self):
         self.cal = [0x4000] * 16
@@ -328,6 +365,7 @@ class Checker:
         self.swap_offset = 28800
         self.loading = 0
         self.run = 0
+        self.run_due = False  # RUN set and no abort since
         self.single = False
         self.beams = [BeamState(), BeamState()]
         self.position = 0
@@ -338,14 +376,15 @@ class Checker:
         self.start_request = False
         self.solves = []
         self.win_end_latch = 0
-        self.status_expect = []  # (cycle, status word)
-        self.int_events = []  # (bit, cycle, uncertainty, exact port cycle)
+        self.status_expect = []  # finished solves
+        self.int_events = []
         self.int_clears = []  # (cycle, mask)
         self.pending_reads = []
         self.release = 0
 
     # ENGINE STATE
     def solve_in_flight(self, cycle):
+        """A solve in flight for SINGLE: up to the cycle before it ends."""
         for solve in self.solves:
             if solve.end_cycle is None or solve.aborted:
                 continue
@@ -354,8 +393,20 @@ class Checker:
         return False
 
     def engine_idle(self, cycle):
-        return not self.run and self.window is None and not self.start_request \
-            and not self.solve_in_flight(cycle)
+        """The engine is idle for a commit (Beam configuration).
+
+        RUN makes it busy up to an abort, a SINGLE only from the cycle after its
+        start beat, and a solve up to its end, or up to the cycle after it when
+        the solve made a shadow write.
+        """
+        if self.run_due or self.window is not None:
+            return False
+        for solve in self.solves:
+            if solve.end_cycle is None or solve.aborted:
+                continue
+            if solve.done_cycle is None or cycle < solve.done_cycle + int(solve.wrote):
+                return False
+        return True
 
     # APB
     def apb_timing(self, cycle, access, release):
@@ -408,6 +459,7 @@ class Checker:
                 self.abort(cycle)
             if data & 1 and not self.run:
                 self.start_request = True
+                self.run_due = True
             if data & 2 and not self.run and not data & 5 and self.window is None \
                     and not self.solve_in_flight(cycle):
                 self.start_request = True
@@ -431,14 +483,16 @@ class Checker:
                 self.cal[element] = data
 
     def abort(self, cycle):
-        self.event(REG["AYB_INT_ABORT_DONE"], cycle, ABORT_WINDOW)
+        self.event(REG["AYB_INT_ABORT_DONE"], cycle + INT_FROM["ABORT_DONE"])
         self.window = None
         self.next_start = None
         self.start_request = False
         self.single = False
+        self.run_due = False
         for solve in self.solves:
-            if solve.end_cycle is not None and not solve.aborted and \
-                    (solve.done_cycle is None or cycle < solve.done_cycle):
+            if solve.end_cycle is None or solve.aborted:
+                continue
+            if solve.done_cycle is None or cycle < solve.done_cycle:
                 solve.aborted = True
                 self.figure(f"solve {solve.number} aborted in cycle {cycle}")
                 for b in solve.participants or []:
@@ -448,89 +502,72 @@ class Checker:
                 for beam in self.beams:
                     if beam.auto is not None and beam.auto["solve"] is solve:
                         beam.auto = None
+            elif cycle < solve.phase_end and solve.abort_cycle is None:
+                solve.abort_cycle = cycle
         for b, beam in enumerate(self.beams):
             if beam.auto is not None:
                 beam.auto = None
             for pending in beam.pendings:
-                close_pending(pending, cycle, ABORT_WINDOW)
+                close_pending(pending, cycle + 1)
             if beam.commit_wait is not None:
-                self.take_commit(b, cycle + ABORT_WINDOW, taken=cycle)
+                self.take_commit(b, cycle, cycle + 2)
+            elif beam.commits and beam.commits[-1]["point"] and \
+                    beam.commits[-1]["start"] > cycle + 2:
+                # a copy that a configuration point would start later
+                beam.commits[-1]["start"] = cycle + 2
 
     def abort_shadow(self, b, solve, cycle):
         """Shadow of a beam whose solve is aborted in cycle, before its swap.
 
-        Writes scheduled before the abort cycle are made and none is made more
-        than ABORT_STOP cycles after it (Abort), so each word written in between
-        may hold either value. The schedule is that of leave_shadow. A scale or
-        TTD that may hold either value is not compared.
+        A write that the schedule places in the abort cycle or earlier is made
+        and none after it (Abort), so every word is either new or old.
         """
         beam = self.beams[b]
         bank = beam.banks[1 - beam.live]
         before = solve.before.get(b)
-        last = self.last_write(solve, b)
         if before is None:
             return
-        if last is None:
-            bank.forget()
-            return
-        if last > cycle + ABORT_STOP:
+        weights, scale = solve.word_cycles(b)
+        if scale is None or scale > cycle:
             bank.exponent = before.exponent
             bank.shift = before.shift
             bank.ttd = list(before.ttd)
-        elif last >= cycle:
-            bank.exponent = None
-            bank.shift = None
-            bank.ttd = [None] * 16
-        for i, new in enumerate(bank.weights):
-            when = last - 64 + i
-            if when < cycle:
-                continue
-            old = before.weights[i]
-            if when > cycle + ABORT_STOP:
-                bank.weights[i] = old
-            elif old is None:
-                bank.weights[i] = None
-            elif old != new:
-                olds = old if isinstance(old, tuple) else (old,)
-                bank.weights[i] = tuple(sorted(set(olds + (new,))))
-        written = [last - 64 + i for i in range(64)]
-        made = sum(w < cycle for w in written)
-        either = sum(cycle <= w <= cycle + ABORT_STOP for w in written)
-        scale = "new" if last < cycle else "either" if last <= cycle + ABORT_STOP else "old"
-        self.figure(f"beam {b} shadow after the abort in cycle {cycle}, {last - cycle} cycles "
-                    f"before its last write: {made} weights new, {either} either, the rest "
-                    f"old, scale and TTD {scale}")
+        for i, when in enumerate(weights):
+            if when is None or when > cycle:
+                bank.weights[i] = before.weights[i]
+        made = sum(w is not None and w <= cycle for w in weights)
+        self.figure(f"beam {b} shadow after the abort in cycle {cycle}: {made} weights new, "
+                    f"the rest old, scale and TTD "
+                    f"{'new' if scale is not None and scale <= cycle else 'old'}")
 
-    def event(self, bit, cycle, window=STATE_WINDOW, exact=False):
-        """A status event. An exact one is the cycle of the port event itself,
-        so the bit cannot be set in a read taken in that cycle or earlier."""
-        self.int_events.append((bit, cycle, window, exact))
+    def event(self, bit, cycle, solve=None, commit=None):
+        """A status event whose bit reads set from cycle on (Interrupts).
 
-    def take_commit(self, b, cycle, idle=False, taken=None):
-        self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, cycle, COMMIT_WINDOW)
+        The cycle of a solve's bits and of a commit's bit is taken from the
+        solve or the commit when the log has been read, because a later abort
+        can bring it forward.
+        """
+        self.int_events.append({"bit": bit, "from": cycle, "solve": solve, "commit": commit})
+
+    def take_commit(self, b, cycle, start, point=False):
+        """A commit taken in cycle whose copy starts in cycle start."""
         beam = self.beams[b]
-        if beam.commits and beam.commits[-1]["taken"] is None:
-            beam.commits[-1]["taken"] = cycle if taken is None else taken
-            beam.commits[-1]["idle"] = cycle if idle else None
+        start = max(start, self.release + RAM_CLEAR)
+        commit = beam.commits[-1] if beam.commits and beam.commits[-1]["taken"] is None \
+            else None
+        if commit is not None:
+            commit["taken"] = cycle
+            commit["start"] = start
+            commit["point"] = point
+            self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, None, commit=commit)
         beam.committed = beam.pending.copy()
         beam.commit_wait = None
-        beam.commit_done.append(cycle)
+        beam.commit_done.append(start + COPY_LENGTH)
 
     def mark(self, b, cycle):
         beam = self.beams[b]
         shadow = None if beam.adaptive else copy.deepcopy(beam.banks[1 - beam.live])
         beam.marks.append((cycle, shadow, beam.adaptive))
-
-    def last_write(self, solve, b):
-        """Cycle of beam b's last shadow write in a solve, None when not fixed.
-
-        After beam 0 has left, beam 1's writes move earlier by an amount that
-        the specification leaves open.
-        """
-        start = solve.end_participants
-        if b == 1 and 0 in start and 0 not in solve.participants:
-            return None
-        return solve.end_cycle + LAST_WRITE[start][b]
 
     def clear_adaptive(self, b, cycle):
         """A clear of ADAPTIVE taken in cycle, before the beam turns manual.
@@ -543,51 +580,41 @@ class Checker:
         discard = beam.auto is not None
         beam.auto = None
         for pending in beam.pendings:
-            close_pending(pending, cycle, 0)
+            close_pending(pending, cycle + 1)
         for solve in self.solves:
             if solve.aborted or not solve.participants or b not in solve.participants:
                 continue
             if solve.done_cycle is not None and cycle > solve.done_cycle:
                 continue
-            last = self.last_write(solve, b)
+            last = solve.last_write(b)
             if last is None or cycle <= last:
-                solve.leave_cycle = cycle
+                solve.leaves[b] = cycle
                 solve.participants = [p for p in solve.participants if p != b]
                 discard = True
-                self.leave_shadow(b, solve, cycle, last)
-                self.shorten_solve(solve, cycle)
+                solve.schedule()
+                self.leave_shadow(b, solve)
+                other = self.beams[1 - b]
+                if other.auto is not None and other.auto["solve"] is solve:
+                    other.auto["ready"] = solve.last_write(1 - b)
         if discard:
-            self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle, EVENT_DELAY, exact=True)
+            self.event(REG["AYB_INT_BEAM0_DISCARD"] + b, cycle + INT_FROM["DISCARD"])
 
-    def leave_shadow(self, b, solve, cycle, last):
-        """Shadow of a beam that leaves a solve in cycle, up to its last write.
-
-        The bank receives the 64 weights and then the scale with the TTD in the
-        last write (Weight solver, section Schedule), one write per cycle. A
-        beam that leaves one cycle before that write has every new weight and
-        the old scale and TTD, and one that leaves earlier holds each weight
-        either old or new.
-        """
+    def leave_shadow(self, b, solve):
+        """Shadow of a beam that left a solve: the words of its shortened slot
+        are new and the others old."""
         beam = self.beams[b]
         bank = beam.banks[1 - beam.live]
         before = solve.before.get(b)
-        if before is None or last is not None and cycle >= last:
+        if before is None:
             return
-        if last is None:
-            bank.forget()
-            return
-        bank.exponent = before.exponent
-        bank.shift = before.shift
-        bank.ttd = list(before.ttd)
-        if cycle == last - 1:
-            return
-        for i, new in enumerate(bank.weights):
-            old = before.weights[i]
-            if old is None:
-                bank.weights[i] = None
-            elif old != new:
-                olds = old if isinstance(old, tuple) else (old,)
-                bank.weights[i] = tuple(sorted(set(olds + (new,))))
+        weights, scale = solve.word_cycles(b)
+        if scale is None:
+            bank.exponent = before.exponent
+            bank.shift = before.shift
+            bank.ttd = list(before.ttd)
+        for i, when in enumerate(weights):
+            if when is None:
+                bank.weights[i] = before.weights[i]
 
     def beam_write(self, cycle, addr, data, access):
         b = addr // BEAM_BASE - 1
@@ -609,8 +636,8 @@ class Checker:
                 self.check(ttd_equal(beam.committed.ttd),
                            f"cycle {cycle}: beam {b} made adaptive with unequal committed TTD")
                 if beam.armed is not None:
-                    self.event(REG["AYB_INT_BEAM0_ARM_CANCEL"] + b, cycle, EVENT_DELAY,
-                               exact=True)
+                    self.event(REG["AYB_INT_BEAM0_ARM_CANCEL"] + b,
+                               cycle + INT_FROM["ARM_CANCEL"])
                 beam.armed = None
             if not adaptive and beam.adaptive:
                 self.clear_adaptive(b, cycle)
@@ -670,19 +697,19 @@ class Checker:
                            f" pslverr {err}")
             if err:
                 return
-            beam.commits.append({"request": cycle, "taken": None, "idle": None,
+            beam.commits.append({"request": cycle, "taken": None, "start": None, "point": False,
                                  "wait": not self.engine_idle(cycle),
-                                 "cleared": cycle >= self.release + RAM_CLEAR})
+                                 "unstarted": self.start_request and self.single,
+                                 "reads": []})
             if self.engine_idle(cycle):
-                self.take_commit(b, cycle, idle=True)
+                self.take_commit(b, cycle, cycle + 1)
             else:
                 beam.commit_wait = cycle
             return
         if not is_cfg:
             return
-        if access["strb"] and not busy_open:
-            busy = beam.commit_wait is not None
-            if busy:
+        if access["strb"] and beam.commits:
+            if commit_busy_rule(beam.commits[-1], cycle):
                 self.check(err == 1, f"cycle {cycle}: pending write 0x{addr:04x} of beam {b} "
                            f"while COMMIT_BUSY accepted")
         if err or not access["strb"]:
@@ -772,7 +799,7 @@ class Checker:
         point = seen if seen is not None else expected
         self.flip(b, cycle, point, "auto", solve=solve, late=point != target)
         if "pending" in auto:
-            close_pending(auto["pending"], cycle, SWAP_DECIDE)
+            close_pending(auto["pending"], cycle + SWAP_DECIDE)
         beam.auto = None
 
     def flip(self, b, cycle, position, kind, solve=None, late=False):
@@ -782,9 +809,9 @@ class Checker:
                            "late": late, "bank": beam.live,
                            "content": copy.deepcopy(beam.banks[beam.live])})
         self.mark(b, cycle)
-        self.event(REG["AYB_INT_BEAM0_SWAP"] + b, cycle, EVENT_DELAY, exact=True)
+        self.event(REG["AYB_INT_BEAM0_SWAP"] + b, cycle + INT_FROM["SWAP"])
         if late:
-            self.event(REG["AYB_INT_BEAM0_LATE"] + b, cycle, EVENT_DELAY, exact=True)
+            self.event(REG["AYB_INT_BEAM0_LATE"] + b, cycle + INT_FROM["LATE"])
         if solve is not None:
             self.figure(f"beam {b} swap of solve {solve.number} at position {position}, "
                         f"{cycle - solve.end_cycle} clocks after the window end"
@@ -812,7 +839,7 @@ class Checker:
             window.end_position = position
             window.end_index = index
             window.participants = None
-            self.event(REG["AYB_INT_WINDOW_END"], cycle + 2)
+            self.event(REG["AYB_INT_WINDOW_END"], cycle + INT_FROM["WINDOW_END"])
             self.window = None
             if self.single:
                 self.single = False
@@ -837,7 +864,7 @@ class Checker:
     def cycle_events(self, cycle):
         for b, beam in enumerate(self.beams):
             if beam.commit_wait is not None and self.engine_idle(cycle):
-                self.take_commit(b, cycle, idle=True)
+                self.take_commit(b, cycle, cycle + 1)
         for solve in self.solves:
             if solve.aborted:
                 continue
@@ -853,10 +880,10 @@ class Checker:
                 solve.participants = [b for b in range(2) if self.beams[b].adaptive]
                 solve.end_participants = tuple(solve.participants)
                 for b in solve.participants:
-                    self.beams[b].pendings.append({"from": cycle, "auto": None, "to": None,
-                                                   "margin": 0})
+                    self.beams[b].pendings.append({"from": solve.end_cycle + AUTO_FROM,
+                                                   "auto": None, "to": None})
                 solve.swap_offset = self.swap_offset
-                solve.done_cycle = solve.end_cycle + SOLVE_CYCLES[solve.end_participants]
+                solve.schedule()
             # loading at the read-out start
             if solve.end_cycle is not None and solve.result is None and \
                     cycle == solve.end_cycle + READOUT_START:
@@ -867,9 +894,16 @@ class Checker:
                 self.finish_solve(solve, cycle)
 
     def config_point(self, solve, cycle):
+        """A waiting commit starts its copy four cycles after the start beat, or
+        three after the write phase of the solve before ends if that is later."""
+        start = solve.start_cycle + COPY_FROM_START
+        before = [s for s in self.solves if s.number < solve.number and not s.aborted]
+        if before and before[-1].phase_end is not None and \
+                before[-1].phase_end > solve.start_cycle:
+            start = before[-1].phase_end + COPY_FROM_PHASE
         for b, beam in enumerate(self.beams):
             if beam.commit_wait is not None:
-                self.take_commit(b, cycle)
+                self.take_commit(b, cycle, start, point=True)
         solve.config_cycle = cycle
         solve.configs = [beam.committed.copy() for beam in self.beams]
 
@@ -899,24 +933,21 @@ class Checker:
             solve.before[b] = copy.deepcopy(beam.banks[1 - beam.live])
             beam.banks[1 - beam.live].load(solve.result.beams[b])
             target = solve.end_position + solve.swap_offset
-            ready = solve.end_cycle + LAST_WRITE[solve.end_participants][b]
-            if b == 1 and len(solve.participants) < len(solve.end_participants):
-                ready = solve.done_cycle
-            beam.auto = {"solve": solve, "position": target, "ready": ready}
+            beam.auto = {"solve": solve, "position": target, "ready": solve.last_write(b)}
             opened = [p for p in beam.pendings if p["auto"] is None and p["to"] is None]
             if opened:
                 opened[-1]["auto"] = beam.auto
                 beam.auto["pending"] = opened[-1]
 
     def finish_solve(self, solve, cycle):
-        self.event(REG["AYB_INT_SOLVE_DONE"], cycle)
-        self.status_expect.append((cycle, solve.result.status_word()))
+        self.event(REG["AYB_INT_SOLVE_DONE"], None, solve=solve)
+        self.status_expect.append(solve)
         if solve.result.shared_fault:
-            self.event(REG["AYB_INT_SOLVE_FAULT"], cycle)
+            self.event(REG["AYB_INT_SOLVE_FAULT"], None, solve=solve)
         for b, beam_result in enumerate(solve.result.beams):
             if beam_result is not None and beam_result.fault and \
                     beam_result.cause != solver.CAUSE_SHARED:
-                self.event(REG["AYB_INT_BEAM0_FAULT"] + b, cycle)
+                self.event(REG["AYB_INT_BEAM0_FAULT"] + b, None, solve=solve)
 
     def window_sums(self, solve):
         x_re, x_im = self.ingest.aligned()
@@ -976,6 +1007,22 @@ class Checker:
         for b in range(2):
             self.check_outputs(b, epoch)
         self.check_reads(epoch)
+        for b, beam in enumerate(epoch["beams"]):
+            for commit in beam.commits:
+                if commit["unstarted"]:
+                    self.figure_unstarted(b, commit)
+
+    def figure_unstarted(self, b, commit):
+        """COMMIT_BUSY as read after a commit taken while a SINGLE waited."""
+        request = commit["request"]
+        reads = commit["reads"]
+        busy = [cycle - request for cycle, value in reads if value]
+        clear = [cycle - request for cycle, value in reads if not value]
+        self.figure(f"beam {b} commit in cycle {request} while a SINGLE waited for its start "
+                    f"beat, copy from cycle {commit['start']}: COMMIT_BUSY read set up to "
+                    f"{max(busy) if busy else None} and clear from "
+                    f"{min(clear) if clear else None} cycles after the request, "
+                    f"{len(reads)} reads")
 
     def check_solve(self, solve, epoch):
         if solve.end_cycle is None:
@@ -1119,19 +1166,14 @@ class Checker:
         for cycle, addr, access in epoch["reads"]:
             seen = access["rdata"]
             if addr == REG["AYB_REG_SOLVE_STATUS"]:
-                done = [word for c, word in status if c + SOLVE_UPDATE < cycle]
-                allowed = [done[-1] if done else 0]
-                allowed += [word for c, word in status if c < cycle <= c + SOLVE_UPDATE]
-                expected = " or ".join(f"0x{word:08x}" for word in allowed)
-                self.check(seen in allowed, f"SOLVE_STATUS read in cycle {cycle}: "
-                           f"0x{seen:08x}, expected {expected}")
+                done = [s for s in status if status_from(s) <= cycle]
+                expected = done[-1].result.status_word() if done else 0
+                self.check(seen == expected, f"SOLVE_STATUS read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected 0x{expected:08x}")
             elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
-                finished = [s for s in solves if s.done_cycle is not None and not s.aborted]
-                done = [s for s in finished if s.done_cycle + SOLVE_UPDATE < cycle]
-                allowed = [done[-1] if done else None]
-                allowed += [s for s in finished
-                            if s.done_cycle < cycle <= s.done_cycle + SOLVE_UPDATE]
-                self.check_solve_cycles(cycle, seen, allowed)
+                finished = [s for s in solves if s.phase_end is not None and not s.aborted]
+                done = [s for s in finished if status_from(s) <= cycle]
+                self.check_solve_cycles(cycle, seen, done[-1] if done else None)
             elif addr == REG["AYB_REG_WIN_END_LO"]:
                 ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
                 if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
@@ -1144,98 +1186,50 @@ class Checker:
             elif addr >= BEAM_BASE:
                 self.check_beam_read(cycle, addr, seen, epoch)
 
-    def check_solve_cycles(self, cycle, seen, allowed):
-        """SOLVE_CYCLES against the specified value of the beams of a finished solve.
+    def check_solve_cycles(self, cycle, seen, solve):
+        """SOLVE_CYCLES against the last solve whose values a read in cycle sees.
 
-        Every entry of allowed is a solve whose value the read may return, None
-        standing for the reset value. A beam that leaves during the solve shortens
-        the write phase by an amount that depends on when it left, so the value is
-        then only checked against the range between the two sets' values. If no
-        beam stayed, the last write may belong to a beam that left, and only the
-        upper end is checked, unless every beam left in or after the cycle of
-        its own last write, which then ends the count.
+        The value counts to the solve's end from its write schedule, which moves
+        earlier when a beam leaves.
         """
         self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
-        ranges = []
-        for solve in allowed:
-            if solve is None:
-                ranges.append((0, 0, "the reset value"))
-                continue
-            start = solve.end_participants
-            now = tuple(solve.participants)
-            if now == start:
-                expected = SOLVE_CYCLES[start]
-                ranges.append((expected, expected,
-                               f"specified for beams {list(start)} taking part"))
-                if len(allowed) == 1:
-                    if seen not in self.cycles_by_set.setdefault(start, set()):
-                        self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
-                                    f"specified {expected}")
-                    self.cycles_by_set[start].add(seen)
-            else:
-                low = SOLVE_CYCLES[now] if now else 0
-                high = SOLVE_CYCLES[start]
-                if not now:
-                    low, high = self.left_count(solve, high)
-                ranges.append((low, high, f"for beams {list(start)} of which "
-                               f"{list(now)} stayed"))
-        expected = " or ".join(f"{low}" if low == high else f"{low} to {high}"
-                               for low, high, _ in ranges)
-        reasons = ", ".join(reason for _, _, reason in ranges)
-        self.check(any(low <= seen <= high for low, high, _ in ranges),
-                   f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected {expected} ({reasons})")
-
-    def left_count(self, solve, high):
-        """Latest count of a solve that every beam left.
-
-        The write in the cycle of a clear is made, so a beam that left in the
-        cycle of its own last write or later ends the count there, and one that
-        left within the 64 cycles before it had been written up to the clear.
-        """
-        end = solve.end_cycle
-        last = max(end + LAST_WRITE[solve.end_participants][b] for b in solve.end_participants)
-        if solve.leave_cycle >= last:
-            return last - end, last - end
-        if solve.leave_cycle >= last - 64:
-            return 0, min(high, solve.leave_cycle - end)
-        return 0, high
+        if solve is None:
+            self.check(seen == 0, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected the "
+                       f"reset value 0")
+            return
+        expected = solve.done_cycle - solve.end_cycle
+        start = solve.end_participants
+        if list(start) == solve.participants:
+            self.check(expected == SOLVE_CYCLES[start], f"solve {solve.number}: schedule gives "
+                       f"{expected} clocks, the specification's table {SOLVE_CYCLES[start]}")
+            if seen not in self.cycles_by_set.setdefault(start, set()):
+                self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
+                            f"specified {SOLVE_CYCLES[start]}")
+            self.cycles_by_set[start].add(seen)
+        self.check(seen == expected, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected "
+                   f"{expected} for solve {solve.number} (beams {list(start)} at the window "
+                   f"end, {solve.participants} stayed)")
 
     def check_int_status(self, cycle, seen, epoch):
-        """Engine status bits whose events the model times, outside their windows.
+        """Engine status bits against the cycle from which each event shows.
 
         The swap, late and discard bits are checked even without an event,
-        because every swap and every discard comes from the model. A bit is
-        expected set or clear when every event of it gives a certain answer.
+        because every swap and every discard comes from the model. A write of 1
+        taken in or after the cycle from which an event shows clears it, and one
+        taken earlier does not.
         """
         always = {REG[f"AYB_INT_BEAM0_{name}"] + b for name in ("SWAP", "LATE", "DISCARD")
                   for b in range(2)}
-        for bit in sorted({event[0] for event in epoch["int_events"]} | always):
+        events = {}
+        for event in epoch["int_events"]:
+            events.setdefault(event["bit"], []).append(event_from(event))
+        for bit in sorted(set(events) | always):
             clears = [c for c, mask in epoch["int_clears"] if mask >> bit & 1 and c < cycle]
             since = clears[-1] if clears else -1
-            events = [(c, w, exact) for b, c, w, exact in epoch["int_events"] if b == bit]
-            case = f"INT_STATUS bit {bit} read in cycle {cycle}: {seen >> bit & 1}"
-            if bit == REG["AYB_INT_SOLVE_DONE"]:
-                self.check_solve_done(cycle, seen >> bit & 1, since,
-                                      [(c, w) for c, w, _ in events], case)
-                continue
-            states = [event_state(c, w, exact, since, cycle) for c, w, exact in events]
-            if None in states and 1 not in states:
-                continue
-            expected = int(1 in states)
-            self.check((seen >> bit & 1) == expected, f"{case}, expected {expected}")
-
-    def check_solve_done(self, cycle, value, since, events, case):
-        """SOLVE_DONE against the solve update rule of the specification.
-
-        The bit is set in a cycle from the counted cycle c to c + SOLVE_UPDATE,
-        so a read in that span and a clear in it can go either way.
-        """
-        certain = any(since < c and c + SOLVE_UPDATE < cycle for c, _ in events)
-        possible = any(c < cycle and since <= c + SOLVE_UPDATE for c, _ in events)
-        if certain:
-            self.check(value == 1, f"{case}, expected 1")
-        elif not possible:
-            self.check(value == 0, f"{case}, expected 0")
+            expected = int(any(start is not None and start <= cycle and since < start
+                               for start in events.get(bit, [])))
+            self.check((seen >> bit & 1) == expected, f"INT_STATUS bit {bit} read in cycle "
+                       f"{cycle}: {seen >> bit & 1}, expected {expected}")
 
     def check_beam_read(self, cycle, addr, seen, epoch):
         b = addr // BEAM_BASE - 1
@@ -1246,8 +1240,6 @@ class Checker:
         if offset == REG["AYB_BEAM_STATUS"]:
             self.check_beam_status(b, cycle, seen, beam)
             return
-        if any(f["cycle"] + SWAP_DECIDE == cycle for f in beam.flips):
-            return
         scale_offset = REG["AYB_BEAM_SHADOW_SCALE"]
         ttd_offsets = (REG["AYB_BEAM_SHADOW_TTD_LO"], REG["AYB_BEAM_SHADOW_TTD_HI"])
         shadow_w = REG["AYB_BEAM_SHADOW_W"] <= offset < REG["AYB_BEAM_LIVE_W"]
@@ -1256,6 +1248,10 @@ class Checker:
             content = marks[-1][1]
             if content is None:
                 return
+            # in the cycle after a swap beat the shadow registers show the bank that goes live
+            deciding = [f for f in beam.flips if f["cycle"] + SWAP_DECIDE == cycle]
+            if deciding:
+                content = deciding[-1]["content"]
             base = REG["AYB_BEAM_SHADOW_W"]
             where = "shadow"
         else:
@@ -1284,38 +1280,33 @@ class Checker:
         if not commits:
             return
         commit = commits[-1]
+        commit["reads"].append((cycle, busy))
         expected = commit_busy_rule(commit, cycle)
-        if expected is None:
-            return
         case = (f"beam {b} BEAM_STATUS read in cycle {cycle}: COMMIT_BUSY {busy}, expected "
                 f"{expected} after the commit taken in cycle {commit['request']}")
-        if commit["wait"] and commit["idle"] is not None:
-            case += f", waiting until the engine became idle in cycle {commit['idle']}"
+        if commit["start"] is not None:
+            case += f", copy from cycle {commit['start']}"
         self.check(busy == expected, case)
 
     def check_beam_status(self, b, cycle, seen, beam):
-        """LIVE, AUTO, HOST_OWNS and SHADOW_BUSY of BEAM_STATUS.
+        """LIVE, AUTO, COMMIT_BUSY, HOST_OWNS and SHADOW_BUSY of BEAM_STATUS.
 
-        The host owns the shadow exactly while ADAPTIVE is clear, and a manual
-        beam never has an automatic swap pending. An adaptive beam has one
-        pending from its last shadow write of a solve up to the swap beat, and
-        none outside the span from the cycle after the window-end beat to the
-        swap or discard. LIVE and SHADOW_BUSY follow the swap beats, except in
-        the cycle in which a swap is decided.
+        The host owns the shadow exactly while ADAPTIVE is clear. AUTO reads set
+        for a beam that takes part in a solve from the third cycle after the
+        window-end beat up to the cycle after its swap beat, or up to the cycle
+        after a clear or an abort. LIVE and SHADOW_BUSY follow the swap beats,
+        with the new roles from the second cycle after the beat.
         """
         marks = [m for m in beam.marks if m[0] is None or m[0] < cycle]
         adaptive = marks[-1][2]
         host = seen >> 4 & 1
         self.check(host == (not adaptive), f"beam {b} BEAM_STATUS read in cycle {cycle}: "
                    f"HOST_OWNS {host}, expected {int(not adaptive)}")
-        auto = 0 if not adaptive else pending_state(beam.pendings, cycle)
-        if auto is not None:
-            self.check((seen >> 2 & 1) == auto, f"beam {b} BEAM_STATUS read in cycle {cycle}: "
-                       f"AUTO {seen >> 2 & 1}, expected {auto} "
-                       f"({'adaptive' if adaptive else 'manual'})")
+        auto = pending_state(beam.pendings, cycle)
+        self.check((seen >> 2 & 1) == auto, f"beam {b} BEAM_STATUS read in cycle {cycle}: "
+                   f"AUTO {seen >> 2 & 1}, expected {auto} "
+                   f"({'adaptive' if adaptive else 'manual'})")
         self.check_commit_busy(b, cycle, seen >> 3 & 1, beam)
-        if any(f["cycle"] + SWAP_DECIDE == cycle for f in beam.flips):
-            return
         busy = int(any(f["cycle"] + SHADOW_BUSY[0] <= cycle <= f["cycle"] + SHADOW_BUSY[1]
                        for f in beam.flips))
         self.check((seen >> 5 & 1) == busy, f"beam {b} BEAM_STATUS read in cycle {cycle}: "
@@ -1327,71 +1318,48 @@ class Checker:
 
 
 def commit_busy_rule(commit, cycle):
-    """COMMIT_BUSY that a read in cycle must return after a commit, None if open.
+    """COMMIT_BUSY that a read in cycle must return after a commit.
 
-    The bit is set from the cycle after the request until the commit is taken,
-    at once with the engine idle, at a configuration point, when the engine
-    becomes idle or at an abort. Taken with the engine idle, the commit takes
-    effect COPY_MIN to COPY_MAX clocks later (Beam configuration). A commit
-    requested during the clear of the constraint RAMs is given no bound.
+    The bit reads set from the cycle after the request until the commit takes
+    effect, COPY_LENGTH cycles after its copy starts (Beam configuration).
     """
-    taken = commit["taken"]
-    if taken is None or cycle <= taken:
+    start = commit["start"]
+    if start is None:
         return 1
-    idle = commit["idle"]
-    if idle is None or not commit["cleared"]:
-        return None
-    if not commit["wait"] and cycle < idle + COPY_MIN:
-        return 1
-    if cycle > idle + COPY_MAX:
-        return 0
-    return None
+    return int(cycle <= start + COPY_LENGTH)
 
 
-def close_pending(pending, cycle, margin):
+def status_from(solve):
+    """First cycle in which a read returns the solve's SOLVE_STATUS and SOLVE_CYCLES."""
+    first = solve.phase_end + STATUS_FROM
+    if solve.abort_cycle is not None:
+        first = min(first, solve.abort_cycle + ABORT_STATUS[0])
+    return first
+
+
+def event_from(event):
+    """First cycle in which a read shows the event's bit, None if it never comes."""
+    if event["solve"] is not None:
+        solve = event["solve"]
+        first = solve.phase_end + INT_FROM["SOLVE"]
+        if solve.abort_cycle is not None:
+            first = min(first, solve.abort_cycle + ABORT_STATUS[1])
+        return first
+    if event["commit"] is not None:
+        return event["commit"]["start"] + COPY_LENGTH + INT_FROM["COMMIT"]
+    return event["from"]
+
+
+def close_pending(pending, cycle):
+    """AUTO reads set up to cycle at the latest."""
     if pending["to"] is None:
         pending["to"] = cycle
-        pending["margin"] = margin
 
 
 def pending_state(pendings, cycle):
-    """AUTO of an adaptive beam: 1, 0 or None where the specification leaves it open.
-
-    A swap is pending for certain after the beam's last shadow write and up to
-    its swap beat. From the participation point to the last write, and in the
-    cycles after a swap or discard given by its margin, either value is allowed.
-    """
-    for pending in pendings:
-        auto = pending["auto"]
-        if auto is not None and auto["ready"] is not None and auto["ready"] < cycle and \
-                (pending["to"] is None or cycle <= pending["to"]):
-            return 1
-    for pending in pendings:
-        if pending["from"] <= cycle and \
-                (pending["to"] is None or cycle <= pending["to"] + pending["margin"]):
-            return None
-    return 0
-
-
-def event_state(c, window, exact, since, cycle):
-    """Whether one event shows in a read of its sticky bit: 1, 0 or None for either.
-
-    The bit is set within window cycles after the event. An exact event is
-    the port event itself, so a read taken in its cycle or earlier cannot show
-    it and a clear taken then cannot remove it. The cycle of any other event
-    is known to within its window on either side.
-    """
-    if exact:
-        if cycle <= c:
-            return 0
-        kept = since <= c
-    else:
-        if cycle < c - window:
-            return 0
-        kept = since < c - window
-    if since > c + window:
-        return 0
-    return 1 if cycle > c + window and kept else None
+    """AUTO: 1 while any automatic swap of the beam is pending, else 0."""
+    return int(any(p["from"] <= cycle and (p["to"] is None or cycle <= p["to"])
+                   for p in pendings))
 
 
 def combine(x_re, x_im, positions, bank):

@@ -464,6 +464,8 @@ module ayb_tb;
     `include "ayb_tb_meet.svh"
     `include "ayb_tb_meet_end.svh"
     `include "ayb_tb_gap.svh"
+    `include "ayb_tb_commit.svh"
+    `include "ayb_tb_edges.svh"
   endclass
 
   // MAIN

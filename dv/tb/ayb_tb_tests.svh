@@ -618,6 +618,8 @@ task automatic run_test(string name);
       bit known;
       run_adaptive_test(name, known);
       if (!known) run_meet_end_test(name, known);
+      if (!known) run_commit_test(name, known);
+      if (!known) run_edges_test(name, known);
       if (!known) fail($sformatf("unknown test '%s'", name));
     end
   endcase
