@@ -456,7 +456,8 @@ each case as listed. A later seed keeps the beams, powers and loading, draws new
 noise and tone phases, and moves every interferer by up to 3 degrees in theta and
 6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
 Every adaptive test runs on seeds 1 and 2, except the tests of meeting points
-(``adapt_meet_*`` and ``adapt_gap_*``) and ``adapt_pivot_last``, which run on seed 1.
+(``adapt_meet_*`` and ``adapt_gap_*``), ``adapt_pivot_last`` and the three tests
+of *Exact cycles of the engine*, which run on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -465,7 +466,7 @@ Cholesky solve (``lcmv.py``), and checks:
 * live weights, scale and TTD read back over APB, bit-exact against the model,
 * the shadow read back while the host owns it, bit-exact against the model, and
   BEAM_STATUS.LIVE, HOST_OWNS, AUTO and SHADOW_BUSY in the cycles given in
-  *Clear of ADAPTIVE behind a gap*,
+  *Exact cycles of the engine*,
 * the beat of every automatic swap, on time or late, with no tolerance (see
   below),
 * every output sample of both beams against the banks that the expected swaps
@@ -477,25 +478,19 @@ Cholesky solve (``lcmv.py``), and checks:
   every SOLVE_CYCLES read equal to the specified value of the beams taking part,
 * SOLVE_STATUS, WIN_END and the engine interrupt bits, and the SWAP, LATE and
   DISCARD bits of both beams also when the model expects no event,
-* BEAM_STATUS.COMMIT_BUSY against the last commit of the beam (see *End of a
-  solve of both beams*).
+* BEAM_STATUS.COMMIT_BUSY against the last commit of the beam (see *Exact
+  cycles of the engine*).
 
-The end of a solve is timed at the cycle that SOLVE_CYCLES counts to, from the
-specified value of the beams taking part. A read of SOLVE_STATUS, SOLVE_CYCLES or
-INT_STATUS.SOLVE_DONE taken in the 8 cycles after it is accepted with the values
-before or after the solve, and a later read must return the new ones. The same
-holds for a clear of SOLVE_DONE in those cycles. When a beam leaves during a
-solve, the end is taken from the SOLVE_CYCLES read after it, and that read is
-only checked against the range between the two sets' values.
+The shadow writes of every solve are timed from the write phase of *Solve and
+result* in the interface specification, with the schedule shortened as it gives
+when a beam leaves. That schedule sets the cycle of each beam's last shadow
+write, the end of the solve and the end of its write phase. SOLVE_STATUS,
+SOLVE_CYCLES and the solve's INT_STATUS bits must show the new values from the
+cycles given there, and no read is left open.
 
 The ``tuser`` bank bits must show every automatic swap exactly where *Automatic
-swaps* puts it, which depends on the cycle of the beam's last shadow write. With
-one beam taking part, that write is the window-end beat plus the set's
-SOLVE_CYCLES. With both, beam 1's last write ends the solve, and beam 0's is
-taken at 13,165 clocks as when it takes part alone, because *Weight solver*
-(section Schedule) writes beam 0's result first. The interface specification
-itself gives only the last write of the whole solve. If beam 0 leaves a solve,
-beam 1's last write is taken from the SOLVE_CYCLES read after it.
+swaps* puts it, which depends on the cycle of the beam's last shadow write in
+that schedule.
 
 Misses are printed as a list. A check that fails on an issue listed in *Known
 issues* prints ``KNOWN`` with the issue's name and does not fail the run. ``make test-model-adaptive`` checks the
@@ -1529,6 +1524,165 @@ were not rerun, because their model did not change.
        at 13,165 clocks in all five late rounds. SOLVE_CYCLES reads 13,165
        and 13,231 as specified, and every output sample of both beams matches
        the model
+
+Exact cycles of the engine
+--------------------------
+
+The interface specification now gives the cycle of each engine event that the
+adaptive checker used to leave open: the shadow write schedule and its shorter
+form when a beam leaves, the shadow words that an abort leaves, reads in the
+cycle after a swap beat, BEAM_STATUS.AUTO through a solve, the first cycle in
+which each INT_STATUS bit reads set, when the engine is idle for a commit, and
+the cycle in which each commit copy starts. The checker now holds every read to
+these cycles. These rules replace the abort and COMMIT_BUSY rules of *End of a
+solve of both beams* and the reads left open in *Status at exact cycles*.
+
+Three new tests read the registers where the values change. Their tasks are in
+``dv/tb/ayb_tb_commit.svh`` and ``dv/tb/ayb_tb_edges.svh``, and all three run the
+scenario ``adapt_i3`` with beam 0 adaptive alone and beam 1 manual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_commit_bound``
+     - 1
+     - three SINGLE windows, each with a commit of beam 0 that waits for the
+       solve: taken during the window, 5,000 cycles before the solve ends and
+       one cycle before it. No window follows. BEAM_STATUS is read back to
+       back from 255, 256 and 257 cycles after the end of the solve in the
+       three rounds, so every cycle from 255 to 263 is read once
+   * - ``adapt_commit_gap``
+     - 1
+     - a lane gap of 400 cycles, with SINGLE and a commit of beam 0 written in
+       its first cycles, so the window starts at the first beat behind the gap.
+       The commit follows the SINGLE in the first round and comes before it in
+       the second. BEAM_STATUS is read in every third cycle from 257 and 255
+       cycles after the commit to the start beat
+   * - ``adapt_status_edges``
+     - 1
+     - RUN at interval 270 with a zero swap offset, so that each solve ends at
+       beam 0's last write, its late swap beat is in that cycle, and that end is
+       the configuration point of the next solve. Beam 1 commits during each of
+       six solves. INT_STATUS is cleared 100 cycles before each window end. Each
+       pair of windows reads one set of registers in the cycle before each
+       change and then in its first cycle: INT_STATUS.WINDOW_END, BEAM_STATUS
+       at the swap, SOLVE_CYCLES and beam 1's COMMIT_BUSY; AUTO after the window
+       end, SWAP and LATE, SOLVE_DONE and BEAM1_COMMIT; LIVE_W and COMMIT_BUSY.
+       Beam 1 is made adaptive over an armed swap in the first window, and both
+       beams leave the seventh solve, each write followed at once by an
+       INT_STATUS read in the cycle from which ARM_CANCEL or DISCARD reads set.
+       RUN is then cleared and INT_STATUS read in the cycle from which
+       ABORT_DONE reads set
+
+Checker rules
+~~~~~~~~~~~~~
+
+With the window-end beat in cycle c, a swap beat in cycle s and a request or
+clear in cycle t, the adaptive checker now expects:
+
+* The write phase from c + 13,101, one slot per beam with beam 0 first, weight i
+  in the slot's cycle i and the scale with the TTD in cycle 64. A beam that
+  leaves in its slot keeps the weights written up to the clear, and its slot ends
+  two cycles later. SOLVE_CYCLES must equal the count of that schedule, also
+  when a beam leaves, and for the four sets of beams the schedule gives the
+  values of the table. A clear of beam 1 between beam 0's last write and its
+  own first one ends the solve in the cycle of the clear.
+* After an abort in cycle t, each shadow word written in t or earlier is new and
+  every later one old. No word is left open.
+* SOLVE_STATUS and SOLVE_CYCLES with the new values from the cycle after the
+  write phase ends, and SOLVE_DONE, SOLVE_FAULT and BEAMb_FAULT from the cycle
+  after that, or from t + 2 and t + 3 for an abort in cycle t between the end of
+  the solve and the end of its write phase.
+* Every INT_STATUS bit from the first cycle that *Interrupts* gives (s + 3 for
+  SWAP and LATE, t + 3 for DISCARD and ARM_CANCEL, c + 3 for WINDOW_END, t + 4
+  for ABORT_DONE, two cycles after a commit takes effect for BEAMb_COMMIT). A
+  clear taken in that cycle or later removes the event, and one taken earlier
+  does not. The earlier rule left every bit open for 24 cycles.
+* LIVE, SHADOW_BUSY, the live registers and a manual beam's shadow registers
+  with the old roles in s + 1 and the new ones from s + 2. AUTO set from c + 3
+  up to s + 1 for a beam that takes part, or up to t + 1 after a clear of
+  ADAPTIVE or an abort in t, so a beam that has just turned manual can still
+  read AUTO set in the cycle after the clear.
+* The engine busy for a commit while RUN is set (up to an abort), from the cycle
+  after a window's start beat, and through the end of a solve and one cycle more
+  if the solve made a shadow write. A SINGLE waiting for its start beat leaves
+  the engine idle. A commit's copy starts in t + 1 when the engine is idle, one
+  cycle after the engine becomes idle for a waiting commit, and four cycles after
+  the start beat of a configuration point, or three after the write phase of
+  the solve before if that ends later. An abort before that start moves it to
+  t + 2, and no copy starts in the clear after reset. COMMIT_BUSY reads 1 up to
+  256 cycles after the copy starts and 0 from the cycle after, and a pending
+  configuration write is expected to be refused exactly while it reads 1.
+
+A read that follows a write of the same host is taken in the third cycle after
+it at the earliest, so for DISCARD and ARM_CANCEL only the first cycle in which
+they read set can be read, and the tests read exactly that cycle.
+
+To see that the new checks can fail, we checked the logs of the three tests again
+with altered copies of the checker, kept outside the repository, each with one
+figure moved by a cycle. Each of these gave at least one miss: the copy length
+one cycle shorter or longer, the idle copy start one cycle later, the engine idle
+in the cycle after the end of a solve that wrote, the write phase one cycle
+later, the phase ending one cycle later, the copy after a configuration point at
+the end of a solve one cycle later, the SWAP, WINDOW_END, SOLVE_DONE and
+BEAM1_COMMIT bits one cycle earlier and one later, ABORT_DONE, DISCARD and
+ARM_CANCEL one cycle later, AUTO from c + 2 and from c + 4, AUTO up to s and up
+to s + 2, SHADOW_BUSY from s + 1, the live bank with the new roles in s + 1, and
+SOLVE_STATUS and SOLVE_CYCLES from the cycle in which the phase ends. A copy
+that treated a SINGLE waiting for its start beat as busy, as the checker did
+before, gave 55 misses on ``adapt_commit_gap``. The word left by an abort in its
+own cycle is read by ``adapt_meet_abort_both``, where a copy that took it as old
+gave two misses. Two alterations gave none, because no test reads at their
+cycle: the copy four cycles after a start beat (every configuration point that
+a commit waits for in these tests is the end of a solve), and SOLVE_STATUS and
+SOLVE_CYCLES one cycle late (only the first solve of ``adapt_status_edges``
+changes SOLVE_CYCLES, and it is read in the cycle before the change).
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build`` (two jobs, 0.6 GB) and ran the
+three tests with ``dv/tb/run_tests.py``. All three pass with no KNOWN check, so
+the RTL meets every rule above where these tests read it. Together they took 53
+s of simulation and 38 s of model checks in CPU time, on the shared machine at a
+load of about 10 to 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - runs
+     - ``adapt_commit_bound`` passes with 2,036 checks in 95,120 cycles (18 s
+       of simulation), ``adapt_commit_gap`` with 20,782 in 64,938 (12 s) and
+       ``adapt_status_edges`` with 1,997 in 124,009 (23 s)
+   * - commit waiting for a solve of beam 0 alone
+     - in all three rounds COMMIT_BUSY reads 1 from 255 to 258 cycles after the
+       end of the solve and 0 from 259 to 263, so the copy starts two cycles
+       after the end as specified. The commit made during the window is used
+       by the next solve, not by that window's
+   * - commit while a SINGLE waits for its start beat
+     - COMMIT_BUSY reads 1 257 cycles after the commit and 0 from 260 cycles
+       after it, through the rest of the 400-cycle gap and after the start
+       beat. After the commit written before the SINGLE it reads 1 255 cycles
+       after the commit and 0 from 258. Both lie within the specified 1 up to
+       257 cycles and 0 from 258, and the solve of that window uses the new
+       configuration in both rounds
+   * - commit taken at the end of a solve as a configuration point
+     - beam 1's COMMIT_BUSY reads 1 259 cycles after the end of the write phase
+       and 0 260 cycles after it, and BEAM1_COMMIT reads clear one cycle before
+       and set in the cycle that the specification gives
+   * - status edges
+     - WINDOW_END, SWAP, LATE, SOLVE_DONE, BEAM1_COMMIT, AUTO, LIVE,
+       SHADOW_BUSY and LIVE_W read the old value one cycle before each change
+       and the new one in its first cycle. ARM_CANCEL, both DISCARD bits and
+       ABORT_DONE read set in their first cycle. SOLVE_CYCLES reads 0 in the
+       cycle in which the first write phase ends, and 13,165 later
 
 Covariance estimator unit test
 ------------------------------

@@ -34,7 +34,7 @@ CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
 SNAP_PERIOD = 64
 WIN_SNAPS = 256
-STATE_WINDOW = 3  # clocks around a solve event in which reads are not compared
+STATE_WINDOW = 3  # clocks around a window end in which WIN_END reads are not compared
 # A swap beat in cycle s is decided in s + 1, and a shadow write taken then still
 # lands in the bank that goes live (Ownership of the shadow). Reads see the new
 # roles from s + 2, and SHADOW_BUSY reads high from s + 2 to s + 8.
