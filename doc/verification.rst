@@ -1651,6 +1651,15 @@ the RTL meets every rule above where these tests read it. Together they took 53
 s of simulation and 38 s of model checks in CPU time, on the shared machine at a
 load of about 10 to 15.
 
+Because the checker changed for every adaptive test, we also ran it on the port
+logs of the other 63 ``adapt_*`` entries of ``TB_TESTS``, left by an earlier
+passing run of ``make test`` on the same RTL and testbench sources. Two of those
+tests simulated again with the new testbench gave byte-identical logs. All 63
+pass with no KNOWN check, with 923,703 checks in 745 s of CPU time. The
+streaming entries were not rerun, and the streaming model keeps its earlier
+bounds (INT_STATUS bits open for 24 cycles after their events, COMMIT_BUSY open
+from 250 to 260 cycles after an idle commit).
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
