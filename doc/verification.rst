@@ -456,7 +456,7 @@ each case as listed. A later seed keeps the beams, powers and loading, draws new
 noise and tone phases, and moves every interferer by up to 3 degrees in theta and
 6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
 Every adaptive test runs on seeds 1 and 2, except the tests of meeting points
-(``adapt_meet_*`` and ``adapt_gap_*``), ``adapt_pivot_last`` and the three tests
+(``adapt_meet_*`` and ``adapt_gap_*``), ``adapt_pivot_last`` and the four tests
 of *Exact cycles of the engine*, which run on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
@@ -1537,8 +1537,8 @@ the cycle in which each commit copy starts. The checker now holds every read to
 these cycles. These rules replace the abort and COMMIT_BUSY rules of *End of a
 solve of both beams* and the reads left open in *Status at exact cycles*.
 
-Three new tests read the registers where the values change. Their tasks are in
-``dv/tb/ayb_tb_commit.svh`` and ``dv/tb/ayb_tb_edges.svh``, and all three run the
+Four new tests read the registers where the values change. Their tasks are in
+``dv/tb/ayb_tb_commit.svh`` and ``dv/tb/ayb_tb_edges.svh``, and all four run the
 scenario ``adapt_i3`` with beam 0 adaptive alone and beam 1 manual.
 
 .. list-table::
@@ -1562,6 +1562,13 @@ scenario ``adapt_i3`` with beam 0 adaptive alone and beam 1 manual.
        The commit follows the SINGLE in the first round and comes before it in
        the second. BEAM_STATUS is read in every third cycle from 257 and 255
        cycles after the commit to the start beat
+   * - ``adapt_commit_point``
+     - 1
+     - RUN at interval 470, so that each start beat comes 595 cycles after the
+       end of the solve before and is the configuration point of the next
+       solve. In three rounds a commit of beam 0 is taken 100 cycles before the
+       start beat and BEAM_STATUS is read 260, 261 and 260 cycles after it. In
+       the third round RUN is cleared one cycle after the start beat
    * - ``adapt_status_edges``
      - 1
      - RUN at interval 270 with a zero swap offset, so that each solve ends at
@@ -1628,7 +1635,9 @@ figure moved by a cycle. Each of these gave at least one miss: the copy length
 one cycle shorter or longer, the idle copy start one cycle later, the engine idle
 in the cycle after the end of a solve that wrote, the write phase one cycle
 later, the phase ending one cycle later, the copy after a configuration point at
-the end of a solve one cycle later, the SWAP, WINDOW_END, SOLVE_DONE and
+the end of a solve one cycle later, the copy after a start beat one cycle
+earlier and one later, the copy of a commit taken at a start beat and then met
+by an abort one cycle later, the SWAP, WINDOW_END, SOLVE_DONE and
 BEAM1_COMMIT bits one cycle earlier and one later, ABORT_DONE, DISCARD and
 ARM_CANCEL one cycle later, AUTO from c + 2 and from c + 4, AUTO up to s and up
 to s + 2, SHADOW_BUSY from s + 1, the live bank with the new roles in s + 1, and
@@ -1636,19 +1645,18 @@ SOLVE_STATUS and SOLVE_CYCLES from the cycle in which the phase ends. A copy
 that treated a SINGLE waiting for its start beat as busy, as the checker did
 before, gave 55 misses on ``adapt_commit_gap``. The word left by an abort in its
 own cycle is read by ``adapt_meet_abort_both``, where a copy that took it as old
-gave two misses. Two alterations gave none, because no test reads at their
-cycle: the copy four cycles after a start beat (every configuration point that
-a commit waits for in these tests is the end of a solve), and SOLVE_STATUS and
-SOLVE_CYCLES one cycle late (only the first solve of ``adapt_status_edges``
-changes SOLVE_CYCLES, and it is read in the cycle before the change).
+gave two misses. One alteration gave none, because no test reads at its cycle:
+SOLVE_STATUS and SOLVE_CYCLES one cycle late. Only the first solve of
+``adapt_status_edges`` changes SOLVE_CYCLES, and it is read in the cycle before
+the change.
 
 Results
 ~~~~~~~
 
 We built the testbench with ``make tb-build`` (two jobs, 0.6 GB) and ran the
-three tests with ``dv/tb/run_tests.py``. All three pass with no KNOWN check, so
-the RTL meets every rule above where these tests read it. Together they took 53
-s of simulation and 38 s of model checks in CPU time, on the shared machine at a
+four tests with ``dv/tb/run_tests.py``. All four pass with no KNOWN check, so
+the RTL meets every rule above where these tests read it. Together they took 63
+s of simulation and 48 s of model checks in CPU time, on the shared machine at a
 load of about 10 to 15.
 
 Because the checker changed for every adaptive test, we also ran it on the port
@@ -1667,9 +1675,10 @@ from 250 to 260 cycles after an idle commit).
    * - item
      - result
    * - runs
-     - ``adapt_commit_bound`` passes with 2,036 checks in 95,120 cycles (18 s
-       of simulation), ``adapt_commit_gap`` with 20,782 in 64,938 (12 s) and
-       ``adapt_status_edges`` with 1,997 in 124,009 (23 s)
+     - ``adapt_commit_bound`` passes with 2,036 checks in 95,120 cycles (15 s
+       of simulation), ``adapt_commit_gap`` with 20,782 in 64,938 (11 s),
+       ``adapt_commit_point`` with 1,494 in 93,463 (15 s) and
+       ``adapt_status_edges`` with 1,997 in 124,009 (22 s)
    * - commit waiting for a solve of beam 0 alone
      - in all three rounds COMMIT_BUSY reads 1 from 255 to 258 cycles after the
        end of the solve and 0 from 259 to 263, so the copy starts two cycles
@@ -1682,6 +1691,12 @@ from 250 to 260 cycles after an idle commit).
        after the commit and 0 from 258. Both lie within the specified 1 up to
        257 cycles and 0 from 258, and the solve of that window uses the new
        configuration in both rounds
+   * - commit taken at a start beat as a configuration point
+     - COMMIT_BUSY reads 1 260 cycles after the start beat and 0 261 cycles
+       after it, so the copy starts four cycles after the beat. With RUN
+       cleared one cycle after the beat it reads 0 260 cycles after the beat,
+       so the abort moved the copy one cycle earlier, as specified. The two
+       solves that follow the commits use the new configurations
    * - commit taken at the end of a solve as a configuration point
      - beam 1's COMMIT_BUSY reads 1 259 cycles after the end of the write phase
        and 0 260 cycles after it, and BEAM1_COMMIT reads clear one cycle before

@@ -102,6 +102,7 @@ TEST_CASES = {
     "adapt_gap_late": "adapt_i1",
     "adapt_commit_bound": "adapt_i3",
     "adapt_commit_gap": "adapt_i3",
+    "adapt_commit_point": "adapt_i3",
     "adapt_status_edges": "adapt_i3",
 }
 

@@ -155,11 +155,45 @@ task automatic test_adapt_commit_gap();
   tick(100);
 endtask
 
+// COMMIT TAKEN AT A WINDOW'S START BEAT
+// RUN at interval 470 puts each start beat 595 cycles after the end of the
+// solve before, so a commit of beam 0 taken in between waits for that start
+// beat, which is the configuration point of the next solve. BEAM_STATUS is read
+// 260 cycles after the start beat in the first round and 261 in the second. In
+// the third round RUN is cleared one cycle after the start beat, before the
+// copy has started, and BEAM_STATUS is read 260 cycles after the start beat.
+task automatic test_adapt_commit_point();
+  longint start_beat;
+  longint read_at;
+  max_cycles = 100000;
+  adapt_setup("adapt_i3", "main", 2'b01, 0, MEET_POINT_INTERVAL);
+  meet_engine_start(1'b1);
+  for (int round = 0; round < 3; round++) begin
+    start_beat = meet_start + longint'(AYB_SNAP_PERIOD * MEET_POINT_INTERVAL * (round + 1));
+    meet_before(start_beat - longint'(AYB_SNAP_PERIOD * MEET_POINT_INTERVAL) + 300);
+    adapt_config(round == 1 ? "k3" : "k2", 0);
+    meet_write(start_beat - 100, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+    if (round == 2) meet_write(start_beat + 1, AYB_REG_ENGINE_CTRL, 32'h0);
+    read_at = start_beat + (round == 1 ? 261 : 260);
+    meet_status_read(read_at, 0);
+    measure($sformatf(
+            "round %0d: commit of beam 0 taken 100 cycles before the start beat in cycle %0d, BEAM_STATUS read %0d cycles after it%s",
+            round,
+            start_beat,
+            read_at - start_beat,
+            round == 2 ? ", RUN cleared one cycle after it" : ""
+            ));
+  end
+  rd_only(AYB_REG_INT_STATUS);
+  tick(100);
+endtask
+
 task automatic run_commit_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "adapt_commit_bound": test_adapt_commit_bound();
     "adapt_commit_gap": test_adapt_commit_gap();
+    "adapt_commit_point": test_adapt_commit_point();
     default: known = 1'b0;
   endcase
 endtask

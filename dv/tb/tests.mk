@@ -102,7 +102,7 @@ TB_TESTS += adapt_dead_first:1 adapt_dead_first:2 adapt_dead_last:1 adapt_dead_l
 	adapt_beam1_fault:1 adapt_beam1_fault:2
 TB_TESTS += adapt_meet_done_both:1 adapt_meet_abort_both:1 adapt_meet_point_both:1 \
 	adapt_pivot_last:1
-TB_TESTS += adapt_commit_bound:1 adapt_commit_gap:1 adapt_status_edges:1
+TB_TESTS += adapt_commit_bound:1 adapt_commit_gap:1 adapt_commit_point:1 adapt_status_edges:1
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
