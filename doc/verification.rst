@@ -1568,7 +1568,8 @@ scenario ``adapt_i3`` with beam 0 adaptive alone and beam 1 manual.
        end of the solve before and is the configuration point of the next
        solve. In three rounds a commit of beam 0 is taken 100 cycles before the
        start beat and BEAM_STATUS is read 260, 261 and 260 cycles after it. In
-       the third round RUN is cleared one cycle after the start beat
+       the third round RUN is cleared one cycle after the start beat.
+       SOLVE_CYCLES is read in the cycle after the first write phase ends
    * - ``adapt_status_edges``
      - 1
      - RUN at interval 270 with a zero swap offset, so that each solve ends at
@@ -1645,19 +1646,19 @@ SOLVE_STATUS and SOLVE_CYCLES from the cycle in which the phase ends. A copy
 that treated a SINGLE waiting for its start beat as busy, as the checker did
 before, gave 55 misses on ``adapt_commit_gap``. The word left by an abort in its
 own cycle is read by ``adapt_meet_abort_both``, where a copy that took it as old
-gave two misses. One alteration gave none, because no test reads at its cycle:
-SOLVE_STATUS and SOLVE_CYCLES one cycle late. Only the first solve of
-``adapt_status_edges`` changes SOLVE_CYCLES, and it is read in the cycle before
-the change.
+gave two misses. SOLVE_STATUS and SOLVE_CYCLES one cycle late gave a miss on
+``adapt_commit_point``, which reads SOLVE_CYCLES in the first cycle in which the
+first solve changes it. SOLVE_STATUS is never read where it changes, because
+every solve of these tests has the same status word.
 
 Results
 ~~~~~~~
 
 We built the testbench with ``make tb-build`` (two jobs, 0.6 GB) and ran the
 four tests with ``dv/tb/run_tests.py``. All four pass with no KNOWN check, so
-the RTL meets every rule above where these tests read it. Together they took 63
-s of simulation and 48 s of model checks in CPU time, on the shared machine at a
-load of about 10 to 15.
+the RTL meets every rule above where these tests read it. Together they took 61
+s of simulation and 43 s of model checks in CPU time, on the shared machine at a
+load of about 10 to 12.
 
 Because the checker changed for every adaptive test, we also ran it on the port
 logs of the other 63 ``adapt_*`` entries of ``TB_TESTS``, left by an earlier
@@ -1677,8 +1678,8 @@ from 250 to 260 cycles after an idle commit).
    * - runs
      - ``adapt_commit_bound`` passes with 2,036 checks in 95,120 cycles (15 s
        of simulation), ``adapt_commit_gap`` with 20,782 in 64,938 (11 s),
-       ``adapt_commit_point`` with 1,494 in 93,463 (15 s) and
-       ``adapt_status_edges`` with 1,997 in 124,009 (22 s)
+       ``adapt_commit_point`` with 1,498 in 93,463 (14 s) and
+       ``adapt_status_edges`` with 1,997 in 124,009 (21 s)
    * - commit waiting for a solve of beam 0 alone
      - in all three rounds COMMIT_BUSY reads 1 from 255 to 258 cycles after the
        end of the solve and 0 from 259 to 263, so the copy starts two cycles
@@ -1696,7 +1697,8 @@ from 250 to 260 cycles after an idle commit).
        after it, so the copy starts four cycles after the beat. With RUN
        cleared one cycle after the beat it reads 0 260 cycles after the beat,
        so the abort moved the copy one cycle earlier, as specified. The two
-       solves that follow the commits use the new configurations
+       solves that follow the commits use the new configurations. SOLVE_CYCLES
+       reads 13,165 in the cycle after the first write phase ends
    * - commit taken at the end of a solve as a configuration point
      - beam 1's COMMIT_BUSY reads 1 259 cycles after the end of the write phase
        and 0 260 cycles after it, and BEAM1_COMMIT reads clear one cycle before
@@ -1706,7 +1708,7 @@ from 250 to 260 cycles after an idle commit).
        SHADOW_BUSY and LIVE_W read the old value one cycle before each change
        and the new one in its first cycle. ARM_CANCEL, both DISCARD bits and
        ABORT_DONE read set in their first cycle. SOLVE_CYCLES reads 0 in the
-       cycle in which the first write phase ends, and 13,165 later
+       cycle in which the first write phase ends
 
 Covariance estimator unit test
 ------------------------------

@@ -3,6 +3,7 @@
 // so the engine is idle from the cycle in which each solve ends.
 
 localparam int COMMIT_GAP = 400;  // lane gap before the start beat, longer than a commit copy
+localparam int COMMIT_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
 
 // BEAM_STATUS of one beam from cycle first, back to back, at least up to cycle
 // through and then until COMMIT_BUSY reads clear or a read is taken after limit
@@ -162,6 +163,8 @@ endtask
 // 260 cycles after the start beat in the first round and 261 in the second. In
 // the third round RUN is cleared one cycle after the start beat, before the
 // copy has started, and BEAM_STATUS is read 260 cycles after the start beat.
+// SOLVE_CYCLES of the first solve is read in the first cycle in which it
+// changes, the cycle after the write phase ends.
 task automatic test_adapt_commit_point();
   longint start_beat;
   longint read_at;
@@ -172,6 +175,8 @@ task automatic test_adapt_commit_point();
     start_beat = meet_start + longint'(AYB_SNAP_PERIOD * MEET_POINT_INTERVAL * (round + 1));
     meet_before(start_beat - longint'(AYB_SNAP_PERIOD * MEET_POINT_INTERVAL) + 300);
     adapt_config(round == 1 ? "k3" : "k2", 0);
+    if (round == 0)
+      gap_read(meet_end_cycle(0, MEET_POINT_INTERVAL) + COMMIT_PHASE_END + 1, AYB_REG_SOLVE_CYCLES);
     meet_write(start_beat - 100, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
     if (round == 2) meet_write(start_beat + 1, AYB_REG_ENGINE_CTRL, 32'h0);
     read_at = start_beat + (round == 1 ? 261 : 260);
