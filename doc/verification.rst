@@ -1577,9 +1577,10 @@ scenario ``adapt_i3`` with beam 0 adaptive alone and beam 1 manual.
        the configuration point of the next solve. Beam 1 commits during each of
        six solves. INT_STATUS is cleared 100 cycles before each window end. Each
        pair of windows reads one set of registers in the cycle before each
-       change and then in its first cycle: INT_STATUS.WINDOW_END, BEAM_STATUS
-       at the swap, SOLVE_CYCLES and beam 1's COMMIT_BUSY; AUTO after the window
-       end, SWAP and LATE, SOLVE_DONE and BEAM1_COMMIT; LIVE_W and COMMIT_BUSY.
+       change and then in its first cycle. The first pair reads
+       INT_STATUS.WINDOW_END, BEAM_STATUS at the swap, SOLVE_CYCLES and beam
+       1's COMMIT_BUSY, the second AUTO after the window end, SWAP and LATE,
+       SOLVE_DONE and BEAM1_COMMIT, and the third LIVE_W and COMMIT_BUSY.
        Beam 1 is made adaptive over an armed swap in the first window, and both
        beams leave the seventh solve, each write followed at once by an
        INT_STATUS read in the cycle from which ARM_CANCEL or DISCARD reads set.
@@ -1630,7 +1631,7 @@ A read that follows a write of the same host is taken in the third cycle after
 it at the earliest, so for DISCARD and ARM_CANCEL only the first cycle in which
 they read set can be read, and the tests read exactly that cycle.
 
-To see that the new checks can fail, we checked the logs of the three tests again
+To see that the new checks can fail, we checked the logs of the four tests again
 with altered copies of the checker, kept outside the repository, each with one
 figure moved by a cycle. Each of these gave at least one miss: the copy length
 one cycle shorter or longer, the idle copy start one cycle later, the engine idle
@@ -1686,23 +1687,23 @@ from 250 to 260 cycles after an idle commit).
        after the end as specified. The commit made during the window is used
        by the next solve, not by that window's
    * - commit while a SINGLE waits for its start beat
-     - COMMIT_BUSY reads 1 257 cycles after the commit and 0 from 260 cycles
-       after it, through the rest of the 400-cycle gap and after the start
-       beat. After the commit written before the SINGLE it reads 1 255 cycles
-       after the commit and 0 from 258. Both lie within the specified 1 up to
-       257 cycles and 0 from 258, and the solve of that window uses the new
-       configuration in both rounds
+     - COMMIT_BUSY reads 1 at 257 cycles after the commit and 0 from 260
+       cycles after it, through the rest of the 400-cycle gap and after the
+       start beat. After the commit written before the SINGLE it reads 1 at 255
+       cycles and 0 from 258. Both agree with the specified 1 up to 257 cycles
+       and 0 from 258, and the solve of that window uses the new configuration
+       in both rounds
    * - commit taken at a start beat as a configuration point
-     - COMMIT_BUSY reads 1 260 cycles after the start beat and 0 261 cycles
-       after it, so the copy starts four cycles after the beat. With RUN
-       cleared one cycle after the beat it reads 0 260 cycles after the beat,
+     - COMMIT_BUSY reads 1 at 260 cycles after the start beat and 0 at 261,
+       so the copy starts four cycles after the beat. With RUN cleared one
+       cycle after the beat it reads 0 at 260 cycles after the beat,
        so the abort moved the copy one cycle earlier, as specified. The two
        solves that follow the commits use the new configurations. SOLVE_CYCLES
        reads 13,165 in the cycle after the first write phase ends
    * - commit taken at the end of a solve as a configuration point
-     - beam 1's COMMIT_BUSY reads 1 259 cycles after the end of the write phase
-       and 0 260 cycles after it, and BEAM1_COMMIT reads clear one cycle before
-       and set in the cycle that the specification gives
+     - beam 1's COMMIT_BUSY reads 1 at 259 cycles after the end of the write
+       phase and 0 at 260, and BEAM1_COMMIT reads clear one cycle before and
+       set in the cycle that the specification gives
    * - status edges
      - WINDOW_END, SWAP, LATE, SOLVE_DONE, BEAM1_COMMIT, AUTO, LIVE,
        SHADOW_BUSY and LIVE_W read the old value one cycle before each change
