@@ -1,6 +1,7 @@
 // COMMIT_BUSY AT ITS BOUNDS
-// Beam 0 solves alone and beam 1 stays manual. Windows are started with SINGLE,
-// so the engine is idle from the cycle in which each solve ends.
+// Beam 0 solves alone and beam 1 stays manual. A commit's copy starts in the
+// cycle after the engine becomes idle, or a few cycles after the configuration
+// point that takes it, and COMMIT_BUSY reads clear from 257 cycles after that.
 
 localparam int COMMIT_GAP = 400;  // lane gap before the start beat, longer than a commit copy
 localparam int COMMIT_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
