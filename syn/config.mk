@@ -112,7 +112,7 @@ ifeq ($(PNR_BLOCK),1)
 endif
 PNR_MACRO_DIRS := $(foreach macro,$(PNR_MACROS),$(abspath $(WORK_HOME)/..)/$(macro)_block/results/asap7/$(macro)/base)
 ifneq ($(PNR_MACROS),)
-  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+  export PDN_TCL = $(SYN_DIR)/pnr_pdn_blocks.tcl
   # The ring of the grid for blocks needs 1.7 um between core and die.
   export CORE_MARGIN = 2
   export SYNTH_BLACKBOXES += $(PNR_MACROS)
