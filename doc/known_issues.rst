@@ -64,19 +64,25 @@ Missed or unmeasured targets
        more memory for detailed routing than the machine's 24 GB leave beside
        other work.
    * - layout of the covariance estimator
-     - Partly laid out. Its window control passes in this revision and its MAC
-       passed before the port delays took the reference pin. At ``NUM_MAC=1``
-       the estimator with its 13 RAM macros synthesizes to 48,764 cells, over
-       the 40,000-cell limit, so it is to be laid out with its MAC and window
-       control as blocks (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1"
-       PNR_MACROS="ayb_cov_mac ayb_cov_win"``). Its own logic is then 32,498
-       cells (``make pnr-synth`` with the same arguments). Neither the two
-       blocks nor that layout has been run, because the machine's one large
-       layout slot and its small slots were taken by other layouts in this
-       revision. The one earlier attempt of the flat estimator, with port
-       delays from the ideal edge and the macros spread over the die, was
-       stopped by hand in clock tree synthesis with 8,884 endpoints failing
-       hold by up to 665 ps.
+     - Partly laid out. Its MAC and window control pass as blocks in this
+       revision, with their abstracts written (``make pnr PNR_TOP=ayb_cov_mac
+       PNR_BLOCK=1``, ``make pnr PNR_TOP=ayb_cov_win PNR_BLOCK=1``). The
+       estimator at ``NUM_MAC=1`` with its 13 RAM macros and both blocks
+       (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac
+       ayb_cov_win"``, 32,498 cells of its own) missed on its one attempt, and a
+       second did not fit in the session, because the first took 53 minutes to
+       reach global routing and failed there after 50 more. The macro placer
+       kept all 15 macros inside the centre fence. Hold repair after the clock
+       tree stopped at its buffer budget with 37,099 buffers. The register
+       tree's leaf wires to the port-fed flops on the die edge were left
+       unbuffered, giving 519 ps of clock skew at WC, so 132 hold endpoints at
+       BC (worst -148 ps on placement parasitics) remained while setup had no
+       violation. Global routing then stopped with an overflow of 20, all in
+       the 4 um channel where two RAM macros face each other with their pin
+       edges. That is its best figure. The next attempt needs a macro placement
+       that turns no two RAM pin edges toward each other across the 2 um halos,
+       and buffered leaf wires in the clock tree. The earlier flat attempt was
+       stopped by hand and counts as none.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
        out separately. Its control (``ayb_solver_ctrl``, laid out again after
@@ -245,8 +251,9 @@ Weaknesses
   writes only), BEAM_STATUS.AUTO of an adaptive beam from the cycle after a
   window-end beat to its last shadow write, and a sticky INT_STATUS bit in the 24
   cycles after its event.
-* Hold slack at the fast corner after routing sits at +17 to +22 ps in this
-  revision's layouts (the weight bank's +17 ps among them), under the 25 ps
+* Hold slack at the fast corner after routing sits at +16 to +22 ps in this
+  revision's layouts (the float adder block's +16 ps and the weight bank's
+  +17 ps among them), under the 25 ps
   margin to which the clock tree stage repairs it, because extraction after
   routing moves it. No layout has negative hold.
 * The interface specification does not give the cycle in which the read-out of a

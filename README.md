@@ -110,15 +110,15 @@ repeated sub-modules and its control part where one slice is over the limit.
 | combiner | first adder tree level, `COUNT=128 IN_W=33` (d) | 30,404 | missed after two attempts, best +1,015 ps setup and no hold violation after global routing | | | | no | | `make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"` |
 | combiner | output rounding `ayb_cmb_round` | 798 | +1,179 | +81 | +1,530 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cmb_round` |
 | weight bank | `NUM_DOF=8` | 13,286 | +305 | +69 | +626 | +17 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
-| covariance estimator | one MAC `ayb_cov_mac` (a) | 15,638 | +546 | +97 | +1,252 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac` |
-| covariance estimator | window control `ayb_cov_win` | 411 | +423 | +84 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win` |
-| covariance estimator | `NUM_MAC=1` with its 13 RAM macros, MAC and window control as blocks | 32,498 | not run | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"` |
+| covariance estimator | one MAC `ayb_cov_mac` as a block | 15,638 | +626 | +98 | +1,252 | +19 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac PNR_BLOCK=1` |
+| covariance estimator | window control `ayb_cov_win` as a block | 411 | +423 | +79 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win PNR_BLOCK=1` |
+| covariance estimator | `NUM_MAC=1` with its 13 RAM macros, MAC and window control as blocks (g) | 32,498 | missed on its one attempt, stopped in global routing by congestion between two RAM macros; no setup violation after the clock tree | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"` |
 | weight solver | control `ayb_solver_ctrl` | 1,372 | +608 | +67 | +761 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
 | weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
 | weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | +712 | +80 | +1,297 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
-| weight solver | float adder `ayb_fp_add` as a block | 2,360 | not run | | | | no | | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
+| weight solver | float adder `ayb_fp_add` as a block | 2,360 | +802 | +77 | +1,368 | +16 | yes | 0 | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
 | weight solver | complex multiply-subtract `ayb_fp_cmsub` flat (e) | 32,965 | missed after two attempts, detailed routing killed for memory | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
-| weight solver | complex multiply-subtract from multiplier and adder blocks | 461 | not run | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | complex multiply-subtract from multiplier and adder blocks (h) | 461 | +493 | +62 | +1,117 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | write unit `ayb_solver_write` | 17,855 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
 | weight solver | back substitution, pivot, reciprocal square root, lane from float blocks | 17,658, 2,795, 2,057, 25,085 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | configuration store `ayb_cfg_store` (f) | 57,159 | not laid out, +517 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_cfg_store` |
@@ -145,6 +145,14 @@ the present configuration and SDC. The notes mark rows that are not:
   (`make synth`, which maps the Gram unit with its ten float operators, 94,705
   cells in all). The configuration store and the column buffers have no
   sub-modules but their RAMs.
+- (g) Hold repair after the clock tree stopped at its buffer budget with 37,099
+  buffers. The clock tree left the leaf wires to the port-fed flops on the die
+  edge unbuffered (519 ps of skew at WC), so 132 hold endpoints at BC remained
+  (worst -148 ps on placement parasitics) with no setup violation. Global
+  routing then stopped with an overflow of 20, all in the 4 um channel where two
+  RAM macros face each other with their pin edges.
+- (h) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
+  has no RAM macros, so its grid is the same.
 
 Cells of a part laid out from blocks count its own logic only. The pending rows
 (not run) are the next layouts to run, and `doc/known_issues.rst` gives each
@@ -166,8 +174,8 @@ reference pin at both corners after routing.
 | `ayb_cmb_add_level` `COUNT=4 IN_W=38` | BC | 38 to 42 | +1,600 | +1,747 | +21 | +26 |
 | `ayb_cmb_round` | WC | 79 to 86 | +1,179 | +1,677 | +81 | +93 |
 | `ayb_cmb_round` | BC | 40 to 42 | +1,530 | +1,750 | +20 | +28 |
-| `ayb_cov_win` | WC | 82 to 89 | +1,193 | +1,223 | +84 | +89 |
-| `ayb_cov_win` | BC | 41 to 44 | +1,544 | +1,547 | +22 | +25 |
+| `ayb_cov_win` block | WC | 82 to 89 | +1,197 | +1,223 | +79 | +88 |
+| `ayb_cov_win` block | BC | 41 to 44 | +1,543 | +1,547 | +22 | +26 |
 | `ayb_solver_ctrl` | WC | 138 to 149 | +1,154 | +1,424 | +72 | +86 |
 | `ayb_solver_ctrl` | BC | 68 to 72 | +1,511 | +1,632 | +20 | +24 |
 | `ayb_fp_mul` block | WC | 113 to 122 | +712 | +1,659 | +80 | +90 |
@@ -178,6 +186,12 @@ reference pin at both corners after routing.
 | `ayb_wbank` `NUM_DOF=8` | BC | 108 to 117 | +1,135 | +1,575 | +17 | +23 |
 | `ayb_cmb_lane` `NUM_DOF=1` | WC | 139 to 153 | +1,147 | +1,662 | +84 | +87 |
 | `ayb_cmb_lane` `NUM_DOF=1` | BC | 84 to 92 | +1,502 | +1,747 | +22 | +26 |
+| `ayb_cov_mac` block | WC | 114 to 124 | +626 | +1,667 | +100 | +98 |
+| `ayb_cov_mac` block | BC | 61 to 66 | +1,252 | +1,737 | +26 | +35 |
+| `ayb_fp_add` block | WC | 109 to 125 | +802 | +1,662 | +77 | +88 |
+| `ayb_fp_add` block | BC | 48 to 54 | +1,368 | +1,738 | +16 | +28 |
+| `ayb_fp_cmsub` from blocks | WC | 211 to 228 | +493 | +1,594 | +62 | +155 |
+| `ayb_fp_cmsub` from blocks | BC | 136 to 148 | +1,117 | +1,568 | +21 | +176 |
 
 Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in `syn/config.mk` than the 40% default, so
@@ -212,8 +226,12 @@ abstracts as macros, and its timing sees them through the abstracts' Liberty
 models. A block routes on M5 and below, so that the parent's grid can cross it
 on M6. A block holds no other block, so a parent names the lowest modules even
 below an intermediate one (the solver lane takes `ayb_fp_mul` and `ayb_fp_add`,
-not `ayb_fp_cmsub`). The float multiplier has passed as a block. No parent has
-been laid out this way yet.
+not `ayb_fp_cmsub`). A parent's power grid comes from `syn/pnr_pdn_blocks.tcl`,
+which takes the platform's grid for blocks and also joins the RAM macros' M4
+supply pins to the M5 stripes, because the platform joins macro pins on M5 only
+and would leave the RAMs unpowered. The float multiplier and adder, the
+covariance MAC and its window control pass as blocks, and the complex
+multiply-subtract passes from its multiplier and adder blocks.
 
 
 ## Build and test
