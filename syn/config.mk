@@ -145,9 +145,14 @@ endif
 ifeq ($(SYNTH_TOP),ayb_cmb_add_level)
   export CORE_UTILIZATION = 8
 endif
-# The solver's write unit has 8,591 ports on 1,875 um2 of cells, so its pins need about 1,200 um of die edge.
+# The solver's write unit has 8,591 ports on 1,875 um2 of cells. At 2% its die
+# edge held every pin, but detailed routing on the 308 um die passed 15 GB. Its
+# pins therefore take every track on M4, M5 and M7 instead of every second track
+# on M4 and M5, which holds them on a die of 114 um at 15%.
 ifeq ($(SYNTH_TOP),ayb_solver_write)
-  export CORE_UTILIZATION = 2
+  export CORE_UTILIZATION = 15
+  export IO_PLACER_V = M5 M7
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 # A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
 # only by zero leaves fold away. Kept as their own modules, they are mapped at
