@@ -172,6 +172,12 @@ Weaknesses
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
   alone does not show the insertion delay that the block's own tree will have.
+* The write unit drives ``sol_wb_wdata``, ``sol_wb_we``, ``sol_wb_ttd`` and
+  ``wr_done`` from its input ports without a register. The block's synthesis
+  meets timing on these paths, but laid out alone the unit gets only what the
+  two port delays leave (894 ps), and its layout showed -88 ps after global
+  routing on the path from ``buf_t1`` through the word select to
+  ``sol_wb_wdata``. A register there would move the specified SOLVE_CYCLES.
 * Checkers bound inside a part whose netlist replaces its RTL are dropped from
   that gate-level build, so, for example, the column buffers' schedule
   assertions are not checked at gate level. The checkers bound to ``ayb_top``

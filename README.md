@@ -119,7 +119,7 @@ repeated sub-modules and its control part where one slice is over the limit.
 | weight solver | float adder `ayb_fp_add` as a block | 2,360 | +802 | +77 | +1,368 | +16 | yes | 0 | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
 | weight solver | complex multiply-subtract `ayb_fp_cmsub` flat (e) | 32,965 | missed after two attempts, detailed routing killed for memory | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
 | weight solver | complex multiply-subtract from multiplier and adder blocks (h) | 461 | +493 | +62 | +1,117 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
-| weight solver | write unit `ayb_solver_write` | 17,855 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
+| weight solver | write unit `ayb_solver_write` (i) | 17,855 | missed on its one attempt, detailed routing killed for memory at 15.2 GB; best -88 ps setup and +25 ps hold after global routing | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
 | weight solver | back substitution, pivot, reciprocal square root, lane from float blocks | 17,658, 2,795, 2,057, 25,085 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | configuration store `ayb_cfg_store` (f) | 57,159 | not laid out, +517 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_cfg_store` |
 | weight solver | Gram unit `ayb_solver_gram` (f) | 51,097 | not laid out, +679 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_gram` |
@@ -153,6 +153,10 @@ the present configuration and SDC. The notes mark rows that are not:
   RAM macros face each other with their pin edges.
 - (h) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
+- (i) Laid out at 2% utilization, where the 308 um die held every pin. Its path
+  from `buf_t1` to `sol_wb_wdata` has no register, so the port delays leave it
+  894 ps and it needs 983 ps. The present setting (15%, pins on every track of
+  M4, M5 and M7) has been checked through pin placement only.
 
 Cells of a part laid out from blocks count its own logic only. The pending rows
 (not run) are the next layouts to run, and `doc/known_issues.rst` gives each
@@ -197,12 +201,12 @@ Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in `syn/config.mk` than the 40% default, so
 that the die edge holds every pin: 15% for the register file and the weight bank,
 25% for the covariance estimator, 8% for an adder tree level, whose widest
-instance has 6,401 ports, and 2% for the solver's write unit (8,591 ports), a
-setting that no layout has tried yet. The layouts ran with `NUM_CORES` of 2 to 4
+instance has 6,401 ports, and 15% for the solver's write unit, whose 8,591 pins
+take every track on M4, M5 and M7. The layouts ran with `NUM_CORES` of 2 to 4
 on a 24 GB machine shared with other jobs. Detailed routing took 5.2 GB for the
 combiner lane and 8.0 GB for the weight bank (about 2 hours each with two
-threads), and more than 13 GB for the first adder tree level, which was killed
-there by the out-of-memory killer.
+threads), and more than 13 GB for the first adder tree level and 15.2 GB for
+the write unit at 2% utilization, both killed there by the out-of-memory killer.
 
 Before the port delays took the reference pin, a port's 20 ps minimum delay
 started at the ideal clock edge while the flops it loads saw the tree's whole
