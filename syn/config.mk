@@ -157,6 +157,12 @@ ifeq ($(SYNTH_TOP),ayb_cmb_lane)
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# The float blocks are placed 10 um apart at least. With the 2 um halo, the
+# macro placer left channels of rows about 1.4 um wide between them, which
+# global placement filled and detailed placement could not legalize.
+ifneq ($(filter ayb_fp_mul ayb_fp_add,$(PNR_MACROS)),)
+  export MACRO_PLACE_HALO = 5 5
+endif
 export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/pnr_macro_fence.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export TNS_END_PERCENT = 100
