@@ -149,6 +149,11 @@ endif
 ifeq ($(SYNTH_TOP),ayb_solver_write)
   export CORE_UTILIZATION = 2
 endif
+# Back substitution from its multiplier blocks has 10,468 ports on 9,273 um2 of
+# cells and macros, so its pins need about 1,000 um of die edge.
+ifeq ($(SYNTH_TOP),ayb_solver_back)
+  export CORE_UTILIZATION = 13
+endif
 # A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
 # only by zero leaves fold away. Kept as their own modules, they are mapped at
 # full size whatever NUM_DOF is.
