@@ -167,6 +167,11 @@ ifeq ($(SYNTH_TOP),ayb_solver_write)
   export IO_PLACER_V = M5 M7
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+# Back substitution from its multiplier blocks has 10,468 ports on 9,273 um2 of
+# cells and macros, so its pins need about 1,000 um of die edge.
+ifeq ($(SYNTH_TOP),ayb_solver_back)
+  export CORE_UTILIZATION = 13
+endif
 # A combiner lane at reduced NUM_DOF is flattened, so that the tree levels fed
 # only by zero leaves fold away. Kept as their own modules, they are mapped at
 # full size whatever NUM_DOF is.
@@ -175,6 +180,12 @@ ifeq ($(SYNTH_TOP),ayb_cmb_lane)
 endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# The float blocks are placed 10 um apart at least. With the 2 um halo, the
+# macro placer left channels of rows about 1.4 um wide between them, which
+# global placement filled and detailed placement could not legalize.
+ifneq ($(filter ayb_fp_mul ayb_fp_add,$(PNR_MACROS)),)
+  export MACRO_PLACE_HALO = 5 5
+endif
 export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/pnr_macro_fence.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export TNS_END_PERCENT = 100
