@@ -85,34 +85,45 @@ Missed or unmeasured targets
        stopped by hand and counts as none.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
-       out separately. Its control (``ayb_solver_ctrl``, laid out again after
-       its last RTL change) and sequencer (``ayb_solver_seq``) pass in this
-       revision, and so does its float multiplier as a block (``make pnr
-       PNR_TOP=ayb_fp_mul PNR_BLOCK=1``), whose abstract is written. The flat
-       complex multiply-subtract (``make pnr PNR_TOP=ayb_fp_cmsub``, 32,965
-       cells) misses after two attempts, both killed in detailed routing by the
-       out-of-memory killer in an earlier revision after placement and hold
-       repair. It is to be laid out from four multiplier and four adder blocks
-       (461 cells of its own). The adder block (2,360 cells) waited for a small
-       slot and was not started, so no parent has been laid out from blocks
-       yet. A floorplan of the multiply-subtract from both blocks placed its 8
-       macros and built the power grid. The parts over the limit, with their
-       own logic when their float operators are blocks (``make pnr-synth ...
-       PNR_MACROS=...``), are the lane (56,183 flat, 25,085 own, a large
-       layout), the configuration store (56,916, no sub-modules but its RAMs),
-       the load (57,212 flat, 46,412 own), the Gram unit (94,705 flat, 51,179
-       own), the pivot unit (47,100 flat, 2,795 own), the reciprocal square
-       root (40,962 flat, 2,057 own) and back substitution (40,726 flat,
-       17,658 own). The configuration store, the load and the Gram unit stay
-       above 40,000 cells and are not laid out. The others have not been laid
-       out from blocks. The write unit (17,855 cells, 8,591 ports) has not been
-       laid out. Its run was queued and not started, and its 2% core
-       utilization was set from its pin count and has not been tried. The
-       column buffers (425,156 cells of their own logic) are not laid out, and
-       their synthesis timing stands for them (+1,133 ps at the slow corner
-       before placement, ``make synth SYNTH_TOP=ayb_solver_colbuf``). A
-       parent's timing sees its blocks only through the abstracts' Liberty
-       models.
+       out separately. Its control and sequencer pass in this revision. The
+       float multiplier and adder pass as blocks with their abstracts written
+       (``make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1``, ``make pnr
+       PNR_TOP=ayb_fp_add PNR_BLOCK=1``), and the complex multiply-subtract
+       passes from four of each (``make pnr PNR_TOP=ayb_fp_cmsub
+       PNR_MACROS="ayb_fp_mul ayb_fp_add"``, 461 cells of its own), which
+       replaces its two flat misses. A parent places the float blocks with a
+       5 um halo, because with 2 um the macro placer left channels of rows about
+       1.4 um wide that detailed placement could not legalize (the
+       multiply-subtract's first attempt). The pivot unit from its blocks (2,795
+       cells of its own, with the reciprocal square root's seed and steps flat)
+       failed its first attempt in clock tree synthesis, where hold repair
+       reached its buffer limit at -25.7 ps after 6,758 buffers. Its second
+       attempt, with the 5 um halo, met hold after the clock tree with 7,212
+       buffers and left +1,099 ps of setup and +25 ps of hold after global
+       routing with no overflow, and it was still in detailed routing (8.6 GB)
+       when the session's results were taken. Back substitution from its
+       multiplier blocks (17,658 cells, 10,468 ports) failed its first attempt
+       in pin placement at 40% utilization. Its second, at the 13% that a pin
+       placement check showed its pins need, was not started before the
+       session's last layout start. The write unit (17,855 cells, 8,591 ports)
+       missed its one attempt: at 2% utilization its 308 um die held every pin,
+       global routing finished with no overflow, +25 ps of hold and one setup
+       violation of -88 ps on an unregistered port-to-port path (see the
+       weaknesses), and detailed routing was killed by the out-of-memory killer
+       at 15.2 GB. Its pins now take every track of M4, M5 and M7 at 15%
+       (114 um die), a setting checked through pin placement only. The load
+       maps to 11,967 cells of its own when its multiplier, adder and 21
+       fixed-to-float converters are blocks (``make synth
+       SYNTH_TOP=ayb_solver_load``). Its layout from blocks needs a converter
+       block first and was not started. The reciprocal square root (2,057 cells
+       of its own) and the lane at ``TAG_W=13`` (25,046 cells of its own, with 8
+       float blocks and 2 RAM macros, ``PNR_PARAMS="TAG_W=13"``) have not been
+       laid out. The configuration store (57,159 cells, +517 ps), the Gram unit
+       (51,097 cells of its own, +679 ps) and the column buffers (425,156 cells,
+       +1,133 ps) stay above 40,000 cells of their own and stand with their
+       slack at the slow corner before placement (``make synth
+       SYNTH_TOP=<part>``). A parent's timing sees its blocks only through the
+       abstracts' Liberty models.
    * - gate-level test of the whole solver
      - ``make gate-test-ayb_solver`` has not been run. Its netlist joins the
        column buffers (425,156 cells), the eight lanes and the solver's own
@@ -178,6 +189,12 @@ Weaknesses
   two port delays leave (894 ps), and its layout showed -88 ps after global
   routing on the path from ``buf_t1`` through the word select to
   ``sol_wb_wdata``. A register there would move the specified SOLVE_CYCLES.
+* A parent of the float blocks needs many hold buffers: 1,838 for the
+  multiply-subtract's 461 cells and 7,212 for the pivot's 2,795. Flops placed
+  among the macros see clock skew, and the clock reaches the macros, with their
+  own internal tree, earlier than it reaches the parent's flops.
+* Detailed routing of a parent follows its die area more than its cell count. It
+  took 6.9 GB for the multiply-subtract and more than 8.6 GB for the pivot.
 * Checkers bound inside a part whose netlist replaces its RTL are dropped from
   that gate-level build, so, for example, the column buffers' schedule
   assertions are not checked at gate level. The checkers bound to ``ayb_top``

@@ -117,10 +117,11 @@ repeated sub-modules and its control part where one slice is over the limit.
 | weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
 | weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | +712 | +80 | +1,297 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
 | weight solver | float adder `ayb_fp_add` as a block | 2,360 | +802 | +77 | +1,368 | +16 | yes | 0 | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
-| weight solver | complex multiply-subtract `ayb_fp_cmsub` flat (e) | 32,965 | missed after two attempts, detailed routing killed for memory | | | | no | | `make pnr PNR_TOP=ayb_fp_cmsub` |
 | weight solver | complex multiply-subtract from multiplier and adder blocks (h) | 461 | +493 | +62 | +1,117 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | write unit `ayb_solver_write` (i) | 17,855 | missed on its one attempt, detailed routing killed for memory at 15.2 GB; best -88 ps setup and +25 ps hold after global routing | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
-| weight solver | back substitution, pivot, reciprocal square root, lane from float blocks | 17,658, 2,795, 2,057, 25,085 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | pivot unit from float blocks | 2,795 | first attempt failed in clock tree synthesis (hold buffer limit, -25.7 ps); second attempt in detailed routing when the results were taken, +1,099 ps setup and +25 ps hold after global routing | | | | no | | `make pnr PNR_TOP=ayb_solver_pivot PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | back substitution from float blocks | 17,658 | first attempt failed in pin placement at 40% utilization; second, at 13%, not run | | | | no | | `make pnr PNR_TOP=ayb_solver_back PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | reciprocal square root, lane (`TAG_W=13`) from float blocks | 2,057, 25,046 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | configuration store `ayb_cfg_store` (f) | 57,159 | not laid out, +517 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_cfg_store` |
 | weight solver | Gram unit `ayb_solver_gram` (f) | 51,097 | not laid out, +679 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_gram` |
 | weight solver | load from multiplier, adder and fixed-to-float converter blocks | 11,967 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_load PNR_MACROS="ayb_fp_mul ayb_fp_add ayb_fp_from_fixed"` |
@@ -138,8 +139,6 @@ the present configuration and SDC. The notes mark rows that are not:
   buffers, and global routing finished without overflow. Detailed routing was
   killed by the out-of-memory killer at 7.2 GB and, resumed from global routing,
   again at 13.2 GB in its first iteration.
-- (e) Placed and hold-repaired in an earlier revision, and killed twice in
-  detailed routing by the out-of-memory killer.
 - (f) Its own logic, outside its float operators and RAMs, stays above the
   40,000-cell limit, so it is not laid out and stands with its synthesis timing
   (`make synth`, which maps the Gram unit with its ten float operators, 94,705
@@ -200,7 +199,8 @@ reference pin at both corners after routing.
 Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in `syn/config.mk` than the 40% default, so
 that the die edge holds every pin: 15% for the register file and the weight bank,
-25% for the covariance estimator, 8% for an adder tree level, whose widest
+25% for the covariance estimator, 13% for back substitution (10,468 ports),
+8% for an adder tree level, whose widest
 instance has 6,401 ports, and 15% for the solver's write unit, whose 8,591 pins
 take every track on M4, M5 and M7. The layouts ran with `NUM_CORES` of 2 to 4
 on a 24 GB machine shared with other jobs. Detailed routing took 5.2 GB for the
@@ -230,7 +230,8 @@ abstracts as macros, and its timing sees them through the abstracts' Liberty
 models. A block routes on M5 and below, so that the parent's grid can cross it
 on M6. A block holds no other block, so a parent names the lowest modules even
 below an intermediate one (the solver lane takes `ayb_fp_mul` and `ayb_fp_add`,
-not `ayb_fp_cmsub`). A parent's power grid comes from `syn/pnr_pdn_blocks.tcl`,
+not `ayb_fp_cmsub`). A parent places the float blocks with a 5 um halo, because
+with 2 um the macro placer left row channels too narrow to legalize. A parent's power grid comes from `syn/pnr_pdn_blocks.tcl`,
 which takes the platform's grid for blocks and also joins the RAM macros' M4
 supply pins to the M5 stripes, because the platform joins macro pins on M5 only
 and would leave the RAMs unpowered. The float multiplier and adder, the
