@@ -112,20 +112,20 @@ repeated sub-modules and its control part where one slice is over the limit.
 | weight bank | `NUM_DOF=8` | 13,286 | +305 | +69 | +626 | +17 | yes | 0 | `make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"` |
 | covariance estimator | one MAC `ayb_cov_mac` as a block | 15,638 | +626 | +98 | +1,252 | +19 | yes | 0 | `make pnr PNR_TOP=ayb_cov_mac PNR_BLOCK=1` |
 | covariance estimator | window control `ayb_cov_win` as a block | 411 | +423 | +79 | +688 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_cov_win PNR_BLOCK=1` |
-| covariance estimator | `NUM_MAC=1` with its 13 RAM macros, MAC and window control as blocks (g) | 32,498 | missed on its one attempt, stopped in global routing by congestion between two RAM macros; no setup violation after the clock tree | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"` |
+| covariance estimator | `NUM_MAC=1` with its 13 RAM macros, MAC and window control as blocks (f) | 32,498 | missed on its one attempt, stopped in global routing by congestion between two RAM macros; no setup violation after the clock tree | | | | no | | `make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"` |
 | weight solver | control `ayb_solver_ctrl` | 1,372 | +608 | +67 | +761 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_ctrl` |
 | weight solver | sequencer `ayb_solver_seq` | 1,177 | +1,252 | +80 | +1,558 | +20 | yes | 0 | `make pnr PNR_TOP=ayb_solver_seq` |
 | weight solver | float multiplier `ayb_fp_mul` as a block | 5,765 | +712 | +80 | +1,297 | +22 | yes | 0 | `make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1` |
 | weight solver | float adder `ayb_fp_add` as a block | 2,360 | +802 | +77 | +1,368 | +16 | yes | 0 | `make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1` |
-| weight solver | complex multiply-subtract from multiplier and adder blocks (h) | 461 | +493 | +62 | +1,117 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
-| weight solver | write unit `ayb_solver_write` (i) | 17,855 | missed on its one attempt, detailed routing killed for memory at 15.2 GB; best -88 ps setup and +25 ps hold after global routing | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
+| weight solver | complex multiply-subtract from multiplier and adder blocks (g) | 461 | +493 | +62 | +1,117 | +21 | yes | 0 | `make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
+| weight solver | write unit `ayb_solver_write` (h) | 17,855 | missed on its one attempt, detailed routing killed for memory at 15.2 GB; best -88 ps setup and +25 ps hold after global routing | | | | no | | `make pnr PNR_TOP=ayb_solver_write` |
 | weight solver | pivot unit from float blocks | 2,795 | first attempt failed in clock tree synthesis (hold buffer limit, -25.7 ps); second attempt in detailed routing when the results were taken, +1,099 ps setup and +25 ps hold after global routing | | | | no | | `make pnr PNR_TOP=ayb_solver_pivot PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | back substitution from float blocks | 17,658 | first attempt failed in pin placement at 40% utilization; second, at 13%, not run | | | | no | | `make pnr PNR_TOP=ayb_solver_back PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
 | weight solver | reciprocal square root, lane (`TAG_W=13`) from float blocks | 2,057, 25,046 | not run | | | | no | | `make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"` |
-| weight solver | configuration store `ayb_cfg_store` (f) | 57,159 | not laid out, +517 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_cfg_store` |
-| weight solver | Gram unit `ayb_solver_gram` (f) | 51,097 | not laid out, +679 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_gram` |
+| weight solver | configuration store `ayb_cfg_store` (e) | 57,159 | not laid out, +517 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_cfg_store` |
+| weight solver | Gram unit `ayb_solver_gram` (e) | 51,097 | not laid out, +679 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_gram` |
 | weight solver | load from multiplier, adder and fixed-to-float converter blocks | 11,967 | not run | | | | no | | `make pnr PNR_TOP=ayb_solver_load PNR_MACROS="ayb_fp_mul ayb_fp_add ayb_fp_from_fixed"` |
-| weight solver | column buffers `ayb_solver_colbuf` (f) | 425,156 | not laid out, +1,133 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_colbuf` |
+| weight solver | column buffers `ayb_solver_colbuf` (e) | 425,156 | not laid out, +1,133 ps setup at WC before placement | | | | no | | `make synth SYNTH_TOP=ayb_solver_colbuf` |
 
 Rows without a note were laid out in this revision from a clean folder, with
 the present configuration and SDC. The notes mark rows that are not:
@@ -139,20 +139,20 @@ the present configuration and SDC. The notes mark rows that are not:
   buffers, and global routing finished without overflow. Detailed routing was
   killed by the out-of-memory killer at 7.2 GB and, resumed from global routing,
   again at 13.2 GB in its first iteration.
-- (f) Its own logic, outside its float operators and RAMs, stays above the
+- (e) Its own logic, outside its float operators and RAMs, stays above the
   40,000-cell limit, so it is not laid out and stands with its synthesis timing
   (`make synth`, which maps the Gram unit with its ten float operators, 94,705
   cells in all). The configuration store and the column buffers have no
   sub-modules but their RAMs.
-- (g) Hold repair after the clock tree stopped at its buffer budget with 37,099
+- (f) Hold repair after the clock tree stopped at its buffer budget with 37,099
   buffers. The clock tree left the leaf wires to the port-fed flops on the die
   edge unbuffered (519 ps of skew at WC), so 132 hold endpoints at BC remained
   (worst -148 ps on placement parasitics) with no setup violation. Global
   routing then stopped with an overflow of 20, all in the 4 um channel where two
   RAM macros face each other with their pin edges.
-- (h) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
+- (g) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
-- (i) Laid out at 2% utilization, where the 308 um die held every pin. Its path
+- (h) Laid out at 2% utilization, where the 308 um die held every pin. Its path
   from `buf_t1` to `sol_wb_wdata` has no register, so the port delays leave it
   894 ps and it needs 983 ps. The present setting (15%, pins on every track of
   M4, M5 and M7) has been checked through pin placement only.
