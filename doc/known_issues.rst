@@ -210,18 +210,11 @@ Weaknesses
   file and its branch is excluded from coverage with this reason.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
   ``round_floor``, whose patterns are fixed, ``adapt_pivot_last``,
-  ``adapt_range_fault`` and the tests of meeting points (``meet_reset_hold`` and
+  ``adapt_range_fault``, the four tests of exact engine cycles
+  (``adapt_commit_bound``, ``adapt_commit_gap``, ``adapt_commit_point``,
+  ``adapt_status_edges``) and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI.
-* For a clear of ADAPTIVE before a beam's last shadow write, the adaptive
-  checker takes the order of the bank writes (the 64 weights, then the scale
-  with the TTD, one write per cycle) from *Weight solver*, section Schedule,
-  because the interface specification says only that the shadow may be partly
-  written.
-* When a beam leaves adaptive mode during a solve, the adaptive checker times the
-  end of that solve from a later SOLVE_CYCLES read, because the specification
-  leaves the shortened schedule open. The read itself is only checked against the
-  values of the two sets of beams.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
@@ -248,32 +241,9 @@ Weaknesses
   reached at the top level only with directed lane data (``adapt_pivot_last``),
   because the plant model's only exact rank loss, a dead element, faults at the
   element's first index.
-* After an abort in the bank writes, the adaptive checker accepts either value
-  for a shadow word whose write is scheduled in the abort cycle or the 8 cycles
-  after it, because *Abort* says only that the solve stops within 8 cycles. It
-  takes the cycle of each write from the schedule that it uses for a clear of
-  ADAPTIVE. The runs show the word of the abort cycle written and none after it.
-  ``adapt_abort`` reads its shadows while the beams are adaptive, where the
-  checker compares nothing, so only ``adapt_meet_abort_both`` checks them.
-* No test reads COMMIT_BUSY at its bound after a commit that waited for a solve
-  of beam 0 alone. By a reading of the RTL before the solver control reported
-  the engine idle from the registered end of a solve, such a commit took effect
-  262 cycles after the end, two cycles past the bound.
-* The interface specification does not say whether a SINGLE that has been
-  written but whose window has not started makes the engine busy for a commit.
-  The adaptive checker counts it busy from the write, and the solver control
-  from the window's start. With a lane gap of more than about 258 cycles before
-  the start beat, COMMIT_BUSY would clear before the checker expects. No test
-  drives it.
-* The adaptive checker bounds COMMIT_BUSY only for a commit taken with the
-  engine idle. After a commit taken at a configuration point or by an abort it
-  checks only that the bit is set until then.
-* The adaptive checker leaves three reads open where the interface
-  specification gives no cycle: a BEAM_STATUS, live-bank or shadow read taken in
-  the cycle after a swap beat (the specification gives that cycle for shadow
-  writes only), BEAM_STATUS.AUTO of an adaptive beam from the cycle after a
-  window-end beat to its last shadow write, and a sticky INT_STATUS bit in the 24
-  cycles after its event.
+* ``adapt_abort`` reads its shadows while the beams are adaptive, where the
+  adaptive checker compares nothing, so only ``adapt_meet_abort_both`` checks
+  the shadow words that an abort leaves.
 * Hold slack at the fast corner after routing sits at +16 to +22 ps in this
   revision's layouts (the float adder block's +16 ps and the weight bank's
   +17 ps among them), under the 25 ps
@@ -292,4 +262,16 @@ Weaknesses
   rule that the engine's own reads of the committed copy never delay the host
   is therefore not checked.
 * The interface specification does not give the cycle from which WIN_END reads
-  the counter index of a new window-end beat.
+  the counter index of a new window-end beat, so the adaptive checker leaves
+  WIN_END_LO open within 3 cycles of a window end.
+* SOLVE_STATUS is never read in the first cycle in which it changes, because
+  every solve of the tests that read it at exact cycles has the same status
+  word. The adaptive checker holds it to that cycle.
+* The adaptive checker does not check PSLVERR of a commit requested within 450
+  cycles of an earlier commit of the beam taking effect, because the interface
+  specification refuses a commit only while another one is waiting and does not
+  say what happens during the earlier commit's copy.
+* The streaming model keeps its earlier bounds: INT_STATUS bits are left open
+  for 24 cycles after their events, and COMMIT_BUSY from 250 to 260 cycles after
+  an idle commit. Only the adaptive checker holds the exact cycles of the
+  interface specification.
