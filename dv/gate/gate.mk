@@ -160,8 +160,11 @@ GATE_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/, \
   asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz)
 GATE_VFLAGS = $(subst --binary,--cc --exe --main,$(subst -j $(TB_JOBS) ,-j $(GATE_JOBS) ,$(TB_VFLAGS)))
-GATE_TEST_UNITS := ayb_regs ayb_presteer ayb_wbank ayb_ingest ayb_cov ayb_solver ayb_combiner
+GATE_TEST_UNITS := ayb_top ayb_regs ayb_presteer ayb_wbank ayb_ingest ayb_cov ayb_solver ayb_combiner
 
+GATE_TEST.ayb_top := random_config:1
+# The port checker reads only the top's ports, so it stays bound to its netlist.
+GATE_KEPT_BINDS.ayb_top := ayb_port_chk
 GATE_TEST.ayb_regs := regs_strobe:1
 GATE_TEST.ayb_presteer := random_config:1
 GATE_TEST.ayb_wbank := swap_manual:1
