@@ -198,7 +198,8 @@ Weaknesses
 * Checkers bound inside a part whose netlist replaces its RTL are dropped from
   that gate-level build, so, for example, the column buffers' schedule
   assertions are not checked at gate level. The checkers bound to ``ayb_top``
-  stay.
+  stay, except in the run of the top's own netlist, where only the port checker
+  stays and the reset mirror checker is dropped.
 * The combiner's tap products stay RTL in ``make gate-reset``.
 * Apart from the column buffers and the lanes, the solver's parts (the
   sequencers and the shell included) run at gate level from netlists of their own
