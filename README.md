@@ -51,7 +51,7 @@ simulation models, or by synthesis and layout where the row says so.
 | latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every output beat of every top-level test | `make test` (`test-top`) |
 | combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
 | adaptation time, window end to weights live | at most 14,400 clocks | 13,231 clocks in every solve with both beams (SOLVE_CYCLES 13,231, and 13,165 with beam 0 alone, as specified) | `make test` (`test-top`) |
-| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 266 solved beams of the last run | `make test` (`test-top`) |
+| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 295 solved beams of the last run | `make test` (`test-top`) |
 | constraint residual | at most 2^(E - 8) | within it for every beam of every solve | `make test` (`test-top`) |
 | solved weights | bit-exact to the solver model | bit-exact in every solve | `make test` (`test-top`, `test-solver`) |
 | covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
