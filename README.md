@@ -323,6 +323,14 @@ new checker assertions and a stricter adaptive checker were added.
 | `make mutants-ci` | 1,074 s | 5,034 s | 2,771 s |
 | total | 1,832 s (31 minutes) | 8,022 s | 4,484 s (75 minutes) |
 
+This revision's run of `.ci/run`, in a clean clone with an empty HOME, pinned to
+4 cores of the machine while three layouts ran beside it, passed `make lint`
+(25 s), `make test` (1,792 s, 132 top-level runs), `make elab` (60 s), `make
+coverage` (14 s) and `make formal` (123 s). Its `make mutants-ci`, at two rows
+at a time, had not finished when this revision's results were taken, so the
+table above is still that of the last full run. Nine top-level tests were added
+since then, about 180 s of CPU time in `make test`.
+
 ## Synthesis
 
 `make synth` runs the Yosys step of the OpenROAD flow (slang frontend, ABC area
