@@ -70,7 +70,7 @@ Missed or unmeasured targets
        estimator at ``NUM_MAC=1`` with its 13 RAM macros and both blocks
        (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac
        ayb_cov_win"``, 32,498 cells of its own) missed on its one attempt, and a
-       second did not fit in the session, because the first took 53 minutes to
+       second did not fit in this revision, because the first took 53 minutes to
        reach global routing and failed there after 50 more. The macro placer
        kept all 15 macros inside the centre fence. Hold repair after the clock
        tree stopped at its buffer budget with 37,099 buffers. The register
@@ -101,11 +101,11 @@ Missed or unmeasured targets
        attempt, with the 5 um halo, met hold after the clock tree with 7,212
        buffers and left +1,099 ps of setup and +25 ps of hold after global
        routing with no overflow, and it was still in detailed routing (8.6 GB)
-       when the session's results were taken. Back substitution from its
+       when this revision's results were taken. Back substitution from its
        multiplier blocks (17,658 cells, 10,468 ports) failed its first attempt
        in pin placement at 40% utilization. Its second, at the 13% that a pin
        placement check showed its pins need, was not started before the
-       session's last layout start. The write unit (17,855 cells, 8,591 ports)
+       last layout start of this revision. The write unit (17,855 cells, 8,591 ports)
        missed its one attempt: at 2% utilization its 308 um die held every pin,
        global routing finished with no overflow, +25 ps of hold and one setup
        violation of -88 ps on an unregistered port-to-port path (see the
@@ -137,7 +137,7 @@ Missed or unmeasured targets
    * - gate-level reset check of the whole solver
      - ``make gate-reset-ayb_solver`` has no result. A run with a 16 GB cap and
        no layout beside it was stopped by hand while Icarus Verilog was still
-       compiling at 8.4 GB, so that it would end within the session, and a
+       compiling at 8.4 GB, so that it would end in time, and a
        stopped run is no pass. Every solver part passes alone (``make
        gate-reset-solver-parts``), the sequencers and the shell included, the
        column buffers at 4.6 GB and the lanes at 4.3 GB.
@@ -175,7 +175,7 @@ Weaknesses
 * Two passing layouts (pre-steering at ``NUM_ELEM=1`` and the ingest alignment
   line) ran before the port delays took the reference pin, pre-steering also
   before hold repair moved to ``syn/pnr_hold.tcl``. The README marks them. Their
-  reruns waited for a small layout slot until the session's last small layout
+  reruns waited for a small layout slot past the last planned small layout
   start, were started after the write unit's run ended, and were still in
   detailed routing when this revision's results were taken. The covariance MAC
   was laid out again as a block and passes.
