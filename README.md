@@ -328,8 +328,7 @@ This revision's run of `.ci/run`, in a clean clone with an empty HOME, pinned to
 (25 s), `make test` (1,792 s, 132 top-level runs), `make elab` (60 s), `make
 coverage` (14 s) and `make formal` (123 s). Its `make mutants-ci`, at two rows
 at a time, had not finished when this revision's results were taken and was
-stopped there, with no row's result, so the table above is still that of the
-last full run. Nine top-level tests were added
+stopped there, so the table above is still that of the last full run. Nine top-level tests were added
 since then, about 180 s of CPU time in `make test`.
 
 ## Synthesis
