@@ -139,9 +139,9 @@ beat, so a setting written in cycle t acts on the beat of cycle t. It predicts:
 * PSLVERR and read data of every register the streaming path depends on, the
   sticky status bits and ``irq``.
 
-Some register fields change a few cycles after the port event that causes them,
-and the specification does not fix that delay. The model compares them only
-outside a window.
+Some register fields change a few cycles after the port event that causes them.
+The model holds the sticky status bits and COMMIT_BUSY to the cycles that the
+specification gives, and compares the other fields below only outside a window.
 
 .. list-table::
    :header-rows: 1
@@ -150,14 +150,15 @@ outside a window.
    * - field
      - compared
    * - INT_STATUS and ELEM_SAT bits, ``irq``
-     - from 24 cycles after the event; a clear within 24 cycles of an event leaves
-       the bit open until the next event
+     - in every read, from the cycle in which *Interrupts* sets each bit (see
+       *Exact cycles in the streaming model*)
    * - BEAM_STATUS.LIVE and ARMED, LIVE and SHADOW registers
      - except in the 3 cycles after a swap beat
    * - BEAM_STATUS.SHADOW_BUSY
      - except from the swap beat to 10 cycles after it
    * - BEAM_STATUS.COMMIT_BUSY
-     - not until a read has shown it clear after a commit
+     - in every read after a commit taken before the engine has run; after a
+       later commit, not until a read has shown it clear
    * - COUNTER_LO
      - against the index of a beat in the cycle before the read is taken
    * - engine registers and engine INT_STATUS bits
@@ -179,11 +180,10 @@ cycle that the specification gives for the access:
   cycle s);
 * a CFG_QW or CFG_C write in the first access cycle after the clear of the
   constraint RAMs (256 cycles out of reset);
-* a CFG_QW or CFG_C read in the first access cycle after the clear, or, while a
-  commit of the beam may be copying, no later than the copy can end (520 cycles
-  after an idle commit, and within the 515 wait states of the specification once
-  the engine has run, because the model does not know when a waiting commit
-  starts).
+* a CFG_QW or CFG_C read in the first access cycle after the clear and outside
+  the copy of a commit of the beam (257 cycles from the copy start), or, once
+  the engine has run, within the 515 wait states of the specification, because
+  the model does not know when a waiting commit starts.
 
 The port opens in the second cycle out of reset. For an access whose first
 access cycle is the first cycle out of reset, both models apply these rules from
@@ -1960,6 +1960,83 @@ from 250 to 260 cycles after an idle commit).
        and the new one in its first cycle. ARM_CANCEL, both DISCARD bits and
        ABORT_DONE read set in their first cycle. SOLVE_CYCLES reads 0 in the
        cycle in which the first write phase ends
+
+Exact cycles in the streaming model
+-----------------------------------
+
+The streaming model used to leave every INT_STATUS and ELEM_SAT bit open for 24
+cycles after its event, and COMMIT_BUSY open from 250 to 260 cycles after an
+idle commit. It now holds both to the cycles of the interface specification,
+with the same rules as the adaptive checker:
+
+* Each event gives the first cycle in which its bit reads set, from the table
+  in *Interrupts*: a partial beat and a saturating ingest sample from the lane
+  beat, an output overflow from the output beat, SWAP and LATE from the swap
+  beat, ARM_CANCEL and ABORT_DONE from the write, and BEAMb_COMMIT from the
+  cycle in which the commit takes effect. The ELEM_SAT register follows
+  INT_STATUS.ELEM_SAT.
+* A clear taken before that cycle leaves the bit set, and one taken in it or
+  later removes the event. Every read is compared, also just after an event or
+  a clear.
+* ``irq`` in the completing cycle of each access must equal the OR of the
+  enabled bits as a read taken in that cycle sees them.
+* With the engine idle, the copy of a commit taken in cycle t starts in t + 1,
+  and no earlier than 256 cycles after the first cycle out of reset.
+  COMMIT_BUSY reads 1 up to 256 cycles after the copy starts and 0 from the
+  cycle after. Pending writes with a non-zero PSTRB and a second commit are
+  expected to be refused exactly while it reads 1, and a CFG_QW or CFG_C read
+  is taken in the first access cycle outside the clear and the copy.
+
+Once RUN or SINGLE has been written, the model still leaves the engine's own
+bits (WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT, WINDOW_LATE), the
+COMMIT bits and the COMMIT_BUSY of later commits open, and the SWAP, LATE and
+DISCARD bits of a beam that is adaptive while the engine runs. Only ABORT_DONE
+stays exact, because its cycle depends on the write alone. The adaptive
+checker holds those bits in the adaptive tests, and ``int_engine``,
+``abort_engine`` and the ``reset_solve`` tests check them in the testbench
+within the bounds listed in *Register, interrupt and reset tests*.
+
+Three new tests read the registers at these cycles. ``int_edges`` is in
+``dv/tb/ayb_tb_edges.svh`` with ``adapt_status_change``, and
+``adapt_meet_solve_end_beam1`` runs the task of ``adapt_meet_solve_end`` with
+the solving beam as a parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``int_edges``
+     - 1
+     - every interrupt enabled and the lanes idle except for single beats. A
+       partial beat, a beat with ingest saturation, swaps of each beam on time
+       and late, and a swap of each beam to full-scale weights whose beat
+       overflows, each followed by a read of INT_STATUS (or ELEM_SAT) in the
+       cycle before its bit reads set and, in a second round, in that cycle.
+       A clear of LANE_MISMATCH in the cycle before it reads set and in that
+       cycle. ADAPTIVE set over an armed index of each beam, read in the first
+       cycle of ARM_CANCEL. Idle commits of each beam met by a BEAM_STATUS
+       read, a CFG_K write and an INT_STATUS read one cycle before and in the
+       first cycle of each change, and by a CFG_C read that waits for the copy.
+       Two aborts with the engine idle, each read one cycle before and in the
+       first cycle of ABORT_DONE
+   * - ``adapt_status_change``
+     - 1
+     - scenario ``adapt_i2`` with the set in which beam 1's second constraint
+       column is zero, RUN at interval 270 and a zero swap offset. Beam 1 takes
+       part in the first and third solves and its own Gram solve faults, and
+       it is manual at the second window end, so each of the three solves
+       changes SOLVE_STATUS. It is read in the cycle after the first cycle of
+       the first change, in the cycle before the second and in the first cycle
+       of the third, and once more after the first two
+   * - ``adapt_meet_solve_end_beam1``
+     - 1
+     - ``adapt_meet_solve_end`` with beam 1 solving alone, so the solve ends at
+       beam 1's last write, two cycles later than beam 0's: commits taken one
+       cycle before a solve ends, in the cycle in which the next one ends and
+       one cycle after the third ends
 
 Covariance estimator unit test
 ------------------------------

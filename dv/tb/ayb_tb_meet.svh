@@ -726,40 +726,43 @@ endtask
 // At interval 270 every window starts before the solve of the one before
 // ends, so that solve end is the configuration point of the next solve. A
 // commit taken one cycle before it or in it is used by the next solve, and
-// one taken a cycle after it waits for the point after.
-task automatic test_adapt_meet_solve_end();
+// one taken a cycle after it waits for the point after. The beam that solves
+// alone is a parameter, and beam 1's solve ends two cycles later than beam 0's.
+task automatic test_adapt_meet_solve_end(int beam = 0);
   longint done;
+  logic [1:0] beams = 2'b01 << beam;
+  int last_write = beam == 0 ? MEET_SOLVE_BEAM0 : MEET_SOLVE_BEAM1;
   max_cycles = 95000;
-  adapt_setup("adapt_i3", "main", 2'b01, 0, AYB_WIN_INTERVAL_MIN);
+  adapt_setup("adapt_i3", "main", beams, 0, AYB_WIN_INTERVAL_MIN);
   meet_engine_start(1'b1);
-  adapt_config("k2", 0);
+  adapt_config("k2", beam);
 
   // one cycle before the first solve ends
-  done = meet_end_cycle(0, AYB_WIN_INTERVAL_MIN) + MEET_SOLVE_BEAM0;
-  meet_write(done - 1, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  done = meet_end_cycle(0, AYB_WIN_INTERVAL_MIN) + longint'(last_write);
+  meet_write(done - 1, beam_addr(beam, AYB_BEAM_CFG_COMMIT), 32'h1);
   adapt_wait_solve();
-  adapt_collect(2'b01);
-  adapt_wait_commit(0);
-  adapt_config("k3", 0);
+  adapt_collect(beams);
+  adapt_wait_commit(beam);
+  adapt_config("k3", beam);
 
   // in the cycle in which the second solve ends
-  done = meet_end_cycle(1, AYB_WIN_INTERVAL_MIN) + MEET_SOLVE_BEAM0;
-  meet_write(done, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  done = meet_end_cycle(1, AYB_WIN_INTERVAL_MIN) + longint'(last_write);
+  meet_write(done, beam_addr(beam, AYB_BEAM_CFG_COMMIT), 32'h1);
   adapt_wait_solve();
-  adapt_collect(2'b01);
-  adapt_wait_commit(0);
-  adapt_config("k1", 0);
+  adapt_collect(beams);
+  adapt_wait_commit(beam);
+  adapt_config("k1", beam);
 
   // one cycle after the third solve ends
-  done = meet_end_cycle(2, AYB_WIN_INTERVAL_MIN) + MEET_SOLVE_BEAM0;
-  meet_write(done + 1, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
-  meet_write(done + 1000, beam_addr(0, AYB_BEAM_CFG_K), 32'h1);
+  done = meet_end_cycle(2, AYB_WIN_INTERVAL_MIN) + longint'(last_write);
+  meet_write(done + 1, beam_addr(beam, AYB_BEAM_CFG_COMMIT), 32'h1);
+  meet_write(done + 1000, beam_addr(beam, AYB_BEAM_CFG_K), 32'h1);
   adapt_wait_solve();
-  adapt_collect(2'b01);
+  adapt_collect(beams);
   adapt_wait_solve();
-  adapt_collect(2'b01);
+  adapt_collect(beams);
   adapt_stop();
-  adapt_wait_commit(0);
-  rd_only(beam_addr(0, AYB_BEAM_CFG_K));
+  adapt_wait_commit(beam);
+  rd_only(beam_addr(beam, AYB_BEAM_CFG_K));
   tick(100);
 endtask

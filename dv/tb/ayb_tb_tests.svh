@@ -609,6 +609,7 @@ task automatic run_test(string name);
     "adapt_meet_done": test_adapt_meet_done();
     "adapt_meet_point": test_adapt_meet_point();
     "adapt_meet_solve_end": test_adapt_meet_solve_end();
+    "adapt_meet_solve_end_beam1": test_adapt_meet_solve_end(1);
     "adapt_clear_alone": test_adapt_clear_alone();
     "adapt_clear_both": test_adapt_clear_both();
     "adapt_clear_swap": test_adapt_clear_swap();

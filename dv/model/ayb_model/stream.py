@@ -10,16 +10,24 @@ NUM_DOF = 64
 LATENCY = 18
 CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
-EVENT_WINDOW = 24  # clocks from a port event to its sticky status bit
 SWAP_WINDOW = 3  # clocks around a swap in which bank state reads are open
 SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
 HOLD_FROM = 2  # first cycle after the swap beat in which the shadow is held
 RAM_CLEAR = 256  # cycles out of reset in which the constraint RAMs are cleared
-COPY_MAX = 520  # a commit copy (after a clear) ends this many cycles after the commit
 WAITS_MAX = {"shadow": 13, "ram_write": 257, "ram_read": 515}
-COMMIT_WINDOW = 450  # a commit may keep COMMIT_BUSY this long
-COMMIT_COPY_MIN = 250  # an idle commit copies for 257 cycles, so it is still busy this long
-COMMIT_LIMIT = 260  # an idle commit takes effect this many cycles after the request
+COPY_LENGTH = 256  # a commit copy that starts in cycle k takes effect in k + 256
+
+# Cycles from an event to the first read that shows its INT_STATUS bit
+# (Interrupts): a partial or saturating beat on the lane ports, a saturating
+# beat on the beam ports, a swap beat, the write that sets ADAPTIVE, the cycle
+# in which a commit takes effect, and an abort.
+MISMATCH_FROM = 2
+ELEM_SAT_FROM = 5
+OVERFLOW_FROM = 1
+SWAP_FROM = 3
+ARM_CANCEL_FROM = 3
+COMMIT_FROM = 2
+ABORT_DONE_FROM = 4
 
 # REGISTER MAP
 REG_ID = 0x000
@@ -76,8 +84,9 @@ INT_LATE = (6, 7)
 INT_DISCARD = (13, 14)
 INT_ARM_CANCEL = (15, 16)
 INT_COMMIT = (17, 18)
+INT_ABORT_DONE = 19
 INT_W = 21
-ENGINE_BITS = (8, 9, 10, 11, 12, 19, 20)
+ENGINE_BITS = (8, 9, 10, 11, 12, 20)  # open once the engine has run
 
 # COVER POINTS
 COVER_POINTS = (
@@ -384,53 +393,29 @@ def first_after_reset(log, in_reset):
 
 # STICKY STATUS
 class Sticky:
-    """One sticky status bit whose set time is known to within EVENT_WINDOW."""
+    """One sticky status bit, from the first cycle in which each event reads set.
 
-    def __init__(self, lead=0):
-        self.certain_from = None
-        self.last_event = None
-        self.open = False
-        self.lead = lead  # clocks by which the bit may precede the logged event
-        self.recent = set()
-        self.clear_cycle = None
+    A clear taken in cycle t removes every event that reads set in t or
+    earlier and leaves one that reads set from t + 1 on (Interrupts).
+    """
 
-    def event(self, cycle):
-        if self.certain_from is None:
-            self.certain_from = cycle + EVENT_WINDOW
-        self.last_event = cycle
-        self.recent.add(cycle)
-        if len(self.recent) > 4 * (EVENT_WINDOW + LATENCY):
-            self.recent = {c for c in self.recent if c > cycle - 2 * (EVENT_WINDOW + LATENCY)}
+    def __init__(self):
+        self.firsts = []  # first cycles of the events not yet cleared
+        self.kept = False  # the last clear was taken the cycle before an event showed
+
+    def event(self, first, now):
+        self.firsts.append(first)
+        if len(self.firsts) > 64:
+            # one shown event stands for all, because any clear removes them together
+            shown = [f for f in self.firsts if f <= now]
+            self.firsts = ([min(shown)] if shown else []) + [f for f in self.firsts if f > now]
 
     def clear(self, cycle):
-        recent = self.last_event is not None and cycle - self.last_event <= EVENT_WINDOW
-        self.certain_from = None
-        self.open = recent
-        self.clear_cycle = cycle
-
-    def held(self):
-        """True when an event surely fired in the clock of the last clear.
-
-        Events in every clock from EVENT_WINDOW before the clear up to the clear
-        (plus the lead) put one event in the clear clock whatever the delay.
-        """
-        if self.clear_cycle is None:
-            return False
-        first = self.clear_cycle - EVENT_WINDOW
-        return all(c in self.recent for c in range(first, self.clear_cycle + self.lead + 1))
-
-    def held_now(self, cycle):
-        return self.open and cycle > self.clear_cycle and self.held()
+        self.kept = cycle + 1 in self.firsts
+        self.firsts = [f for f in self.firsts if f > cycle]
 
     def expect(self, cycle):
-        """Return 1, 0 or None (either value allowed)."""
-        if self.certain_from is not None and cycle >= self.certain_from:
-            return 1
-        if self.held_now(cycle):
-            return 1
-        if self.open or self.certain_from is not None:
-            return None
-        return 0
+        return int(any(f <= cycle for f in self.firsts))
 
 
 class Bank:
@@ -487,8 +472,8 @@ class Beam:
         self.swaps = []
         self.pending = BeamConfig()
         self.committed = BeamConfig()
-        self.commit_cycle = None
-        self.commit_idle = False
+        self.commit_cycle = None  # last accepted commit
+        self.commit_start = None  # cycle its copy starts, None while the engine decides it
         self.arm_cycle = None
         self.engine_owned = False  # adaptive while the engine ran: banks no longer modelled
 
@@ -511,7 +496,7 @@ class StreamModel:
         self.cal = [0x00004000] * NUM_ELEM
         self.align = [0] * NUM_ELEM
         self.int_enable = 0
-        self.status = [Sticky(LATENCY if bit in INT_OVERFLOW else 0) for bit in range(INT_W)]
+        self.status = [Sticky() for _ in range(INT_W)]
         self.elem_sat = [Sticky() for _ in range(NUM_ELEM)]
         self.counter = 0
         self.counter_hold = 0
@@ -558,9 +543,9 @@ class StreamModel:
         position = self.position
         elements, count = self.ingest.take(cycle, self.cal, self.align)
         for e in elements:
-            self.elem_sat[e].event(cycle)
+            self.elem_sat[e].event(cycle + ELEM_SAT_FROM, cycle)
         if count:
-            self.status[INT_ELEM_SAT].event(cycle)
+            self.status[INT_ELEM_SAT].event(cycle + ELEM_SAT_FROM, cycle)
             self.cover["ingest_sat"] += count
         if 63 in self.align:
             self.cover["align_63"] += self.align.count(63)
@@ -580,10 +565,10 @@ class StreamModel:
                             lane_tags[later] = beam.live
                         beam.armed = False
                         beam.swaps.append(cycle)
-                        self.status[INT_SWAP[b]].event(cycle)
+                        self.status[INT_SWAP[b]].event(cycle + SWAP_FROM, cycle)
                         late = sample != beam.arm_index
                         if late:
-                            self.status[INT_LATE[b]].event(cycle)
+                            self.status[INT_LATE[b]].event(cycle + SWAP_FROM, cycle)
                             self.cover["swap_late"] += 1
                         else:
                             self.cover["swap_odd" if sample & 1 else "swap_even"] += 1
@@ -635,7 +620,8 @@ class StreamModel:
                 tdata |= (y_re & 0xFFFF) << (32 * lane) | (y_im & 0xFFFF) << (32 * lane + 16)
                 tuser |= (int(sat) | tag << 1) << (2 * lane)
                 if sat:
-                    self.status[INT_OVERFLOW[b]].event(beat["cycle"] + LATENCY)
+                    self.status[INT_OVERFLOW[b]].event(beat["cycle"] + LATENCY + OVERFLOW_FROM,
+                                                       beat["cycle"])
                     self.cover["output_sat"] += 1
             results.append((tdata, tuser))
         beat["out"] = results
@@ -686,7 +672,7 @@ class StreamModel:
                 return 0, 0, 0, None
             if offset == REG_INT_STATUS:
                 value, open_mask = self.int_expect(cycle)
-                if any(sticky.held_now(cycle) for sticky in self.status):
+                if any(sticky.kept and sticky.expect(cycle) for sticky in self.status):
                     self.cover["clear_in_event_clock"] += 1
                 return 0, value, open_mask, None
             if offset == REG_INT_ENABLE:
@@ -728,8 +714,11 @@ class StreamModel:
                 open_mask |= 0x2
             if any(c <= cycle <= c + SHADOW_HOLD + 1 for c in beam.swaps[-4:]):
                 open_mask |= 0x20
-            if beam.commit_cycle is not None:
+            busy = self.commit_busy(beam, cycle)
+            if busy is None:
                 open_mask |= 0x8
+            else:
+                value |= busy << 3
             if self.engine_used:
                 open_mask |= 0x4
             if beam.engine_owned:
@@ -812,6 +801,8 @@ class StreamModel:
                     if any(beam.armed for beam in self.beams):
                         self.cover["preset_while_armed"] += 1
                     return 0, False
+                if data & 4 or (self.run and not data & 1):
+                    self.status[INT_ABORT_DONE].event(cycle + ABORT_DONE_FROM, cycle)
                 self.run = data & 1
                 if data & 0x7:
                     self.engine_used = True
@@ -865,7 +856,7 @@ class StreamModel:
                 return 1, False
             if adaptive and not beam.adaptive and beam.armed:
                 beam.armed = False
-                self.status[INT_ARM_CANCEL[b]].event(cycle)
+                self.status[INT_ARM_CANCEL[b]].event(cycle + ARM_CANCEL_FROM, cycle)
                 self.cover["arm_cancel"] += 1
             if (value & 1) != beam.enable and self.position > 0:
                 self.cover["enable_mid_stream"] += 1
@@ -923,9 +914,9 @@ class StreamModel:
             return 0, False
 
         # pending configuration
-        busy_open = beam.commit_cycle is not None
-        busy_sure = (busy_open and beam.commit_idle and not self.engine_used
-                     and cycle - beam.commit_cycle < COMMIT_COPY_MIN)
+        busy = self.commit_busy(beam, cycle)
+        busy_open = busy is None
+        busy_sure = busy == 1
         if offset == B_CFG_COMMIT:
             if strb == 0:
                 return 0, False
@@ -942,14 +933,14 @@ class StreamModel:
             if busy_open or self.engine_used:
                 # the commit point is not modelled while the engine runs
                 beam.commit_cycle = cycle
-                beam.commit_idle = False
+                beam.commit_start = None
                 return 0, True
+            # With the engine idle the copy starts in the next cycle, but not
+            # before the clear after reset has ended.
             beam.committed = beam.pending.copy()
             beam.commit_cycle = cycle
-            beam.commit_idle = True
-            # The event is the end of the copy, so the bit is open until then.
-            in_clear = cycle < self.release_cycle + RAM_CLEAR
-            self.status[INT_COMMIT[b]].event(cycle + (COPY_MAX if in_clear else COMMIT_LIMIT))
+            beam.commit_start = max(cycle + 1, self.release_cycle + RAM_CLEAR)
+            self.status[INT_COMMIT[b]].event(beam.commit_start + COPY_LENGTH + COMMIT_FROM, cycle)
             return 0, False
         ram = offset >= B_CFG_QW
         if ram:
@@ -979,14 +970,25 @@ class StreamModel:
             pending.c[(offset - B_CFG_C) // 4] = data
         return 0, busy_open
 
+    def commit_busy(self, beam, cycle):
+        """COMMIT_BUSY as a read in cycle sees it, None while the engine decides the copy.
+
+        It reads 1 from the cycle after the commit up to the cycle in which the
+        commit takes effect, COPY_LENGTH cycles after its copy starts.
+        """
+        if beam.commit_cycle is None:
+            return 0
+        if beam.commit_start is None:
+            return None
+        return int(beam.commit_cycle < cycle <= beam.commit_start + COPY_LENGTH)
+
     def observe_read(self, addr, rdata):
         """Close an open commit once the host has seen it finish."""
         kind, unit, offset = self.decode(addr)
         if kind == "beam" and offset == B_STATUS and not rdata >> 3 & 1:
             beam = self.beams[unit]
-            if beam.commit_cycle is not None:
-                if self.engine_used:
-                    beam.committed = beam.pending.copy()
+            if beam.commit_cycle is not None and beam.commit_start is None:
+                beam.committed = beam.pending.copy()
                 beam.commit_cycle = None
 
     # APB TIMING
@@ -1019,12 +1021,12 @@ class StreamModel:
             taken = max(first, clear_end)
             last = taken
             if beam.commit_cycle is not None:
-                # a commit copy may hold the RAM, and its start is not modelled
-                # once the engine has run
-                if beam.commit_idle and not self.engine_used:
-                    last = max(taken, beam.commit_cycle + COPY_MAX + 1)
-                else:
+                # The copy start of a commit is not modelled once the engine has run.
+                start = beam.commit_start
+                if start is None:
                     last = first + WAITS_MAX["ram_read"] - 2
+                elif start <= taken <= start + COPY_LENGTH:
+                    taken = last = start + COPY_LENGTH + 1
             return taken, last, "ram_read"
         return first, first, "register"
 
@@ -1152,7 +1154,7 @@ class StreamModel:
                     pending = self.flight
                     self.flight = []
                 elif valid:
-                    self.status[INT_LANE_MISMATCH].event(cycle)
+                    self.status[INT_LANE_MISMATCH].event(cycle + MISMATCH_FROM, cycle)
                     self.cover["partial_beat"] += 1
             elif self.position > 0:
                 self.cover["gap"] += 1
