@@ -1996,10 +1996,12 @@ checker holds those bits in the adaptive tests, and ``int_engine``,
 ``abort_engine`` and the ``reset_solve`` tests check them in the testbench
 within the bounds listed in *Register, interrupt and reset tests*.
 
-Three new tests read the registers at these cycles. ``int_edges`` is in
+Four new tests read the registers at these cycles or drive beam 1 alone into
+the meeting points at the end of a solve. ``int_edges`` is in
 ``dv/tb/ayb_tb_edges.svh`` with ``adapt_status_change``, and
-``adapt_meet_solve_end_beam1`` runs the task of ``adapt_meet_solve_end`` with
-the solving beam as a parameter.
+``adapt_meet_solve_end_beam1`` and ``adapt_meet_done_beam1`` run the tasks of
+``adapt_meet_solve_end`` and ``adapt_meet_done`` with the solving beam as a
+parameter.
 
 .. list-table::
    :header-rows: 1
@@ -2037,6 +2039,66 @@ the solving beam as a parameter.
        beam 1's last write, two cycles later than beam 0's: commits taken one
        cycle before a solve ends, in the cycle in which the next one ends and
        one cycle after the third ends
+   * - ``adapt_meet_done_beam1``
+     - 1
+     - ``adapt_meet_done`` with beam 1 solving alone: SINGLE one cycle before
+       beam 1's last shadow write, in it and one cycle after it, ABORT one
+       cycle before it and in it
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
+``dv/tb/run_tests.py`` on the shared machine at a load of about 10. The
+streaming entries of ``TB_TESTS`` ran from a build of the same testbench
+before the new tests were added, which differs only in tasks that they do not
+call.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - streaming entries of ``TB_TESTS``
+     - all 31 runs on seed 1 pass (394,361 checks) and all 31 runs on seeds 2
+       to 4 pass (402,379 checks), with every cover point hit in both sets
+   * - ``int_edges``
+     - passes with 1,669 checks in 6,902 cycles (1 s of simulation). Every bit
+       reads clear in the cycle before the one that *Interrupts* gives and set
+       in that cycle, ``irq`` is high in the completing cycle of each read
+       taken one cycle early, a clear of LANE_MISMATCH in the cycle before it
+       reads set leaves it set and one in that cycle clears it, and COMMIT_BUSY,
+       the CFG_K refusal and BEAMb_COMMIT change in the specified cycles. The
+       CFG_C read is taken 258 cycles after the commit, in the first cycle
+       after the copy
+   * - ``adapt_status_change``
+     - passes with 639 checks in 66,505 cycles (10 s). SOLVE_STATUS reads
+       0x00200004 (BEAM1_FAULT, beam 1 cause 2) in the cycle after the first
+       change, 0x00200004 in the cycle before the second, 0x00000000 after it
+       and 0x00200004 in the first cycle of the third, each as the adaptive
+       checker expects
+   * - ``adapt_meet_solve_end_beam1``
+     - passes with 10,941 checks in 84,666 cycles (14 s). The commits taken one
+       cycle before and in the cycle in which beam 1's solve ends are used by
+       the next solve, and the one a cycle after waits for the point after
+   * - ``adapt_meet_done_beam1``
+     - passes with 1,625 checks in 150,498 cycles (20 s)
+   * - time of the new tests
+     - 45 s of simulation and 45 s of model checks in all (wall time of each
+       run alone), 44 s of the checks for the three adaptive tests
+   * - figures moved by a cycle
+     - with copies of the model changed at run time and not kept, each of
+       these gave at least one miss on the ``int_edges`` log: LANE_MISMATCH,
+       ELEM_SAT, the overflow bits, SWAP and LATE, BEAMb_COMMIT and
+       ABORT_DONE one cycle earlier and one later, ARM_CANCEL one later, the
+       copy one cycle shorter and longer, and ``irq`` one cycle earlier and
+       later. ARM_CANCEL one cycle earlier gives none, because no read can
+       follow the write sooner. With the adaptive checker's SOLVE_STATUS one
+       cycle earlier or later, ``adapt_status_change`` gave one miss each. On
+       the logs of the earlier streaming tests most of these changes gave no
+       miss, because those tests read no register in the cycles around an
+       event
 
 Covariance estimator unit test
 ------------------------------

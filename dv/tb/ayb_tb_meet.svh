@@ -618,52 +618,55 @@ task automatic test_adapt_meet_take();
 endtask
 
 // SINGLE AND ABORT AT THE END OF A SOLVE
-// Beam 0 solves alone with a swap offset of 0, so its swap is late and falls
+// One beam solves alone with a swap offset of 0, so its swap is late and falls
 // on the beat in the cycle of the last shadow write, where the solve ends.
 // SINGLE taken one cycle before that write is ignored, and one taken in it or
 // one cycle after it starts the next window. An abort one cycle before it
 // discards the solve, and one in it keeps the solve and discards the swap.
-task automatic test_adapt_meet_done();
+// The beam that solves alone is a parameter.
+task automatic test_adapt_meet_done(int beam = 0);
   longint last;
+  logic [1:0] beams = 2'b01 << beam;
+  int last_write = beam == 0 ? MEET_SOLVE_BEAM0 : MEET_SOLVE_BEAM1;
   max_cycles = 170000;
-  adapt_setup("adapt_i1", "main", 2'b01, 0);
+  adapt_setup("adapt_i1", "main", beams, 0);
   wr(AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
   meet_engine_start(1'b0);
 
   // SINGLE one cycle early, then one access later
-  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  last = meet_end_cycle(0, 0) + longint'(last_write);
   meet_write(last - 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
   meet_write(last + 3, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
   meet_start = last + 3;
   adapt_wait_solve();
-  adapt_collect(2'b01);
+  adapt_collect(beams);
 
   // SINGLE in the cycle of the last write
-  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  last = meet_end_cycle(0, 0) + longint'(last_write);
   meet_write(last, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
   meet_start = last;
   adapt_wait_solve();
-  adapt_collect(2'b01);
+  adapt_collect(beams);
 
   // SINGLE one cycle after the last write
-  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  last = meet_end_cycle(0, 0) + longint'(last_write);
   meet_write(last + 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT);
   meet_start = last + 1;
   adapt_wait_solve();
-  adapt_collect(2'b01);
+  adapt_collect(beams);
 
   // abort one cycle before the last write of the next solve
-  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  last = meet_end_cycle(0, 0) + longint'(last_write);
   meet_write(last - 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT);
   adapt_wait_int(AYB_INT_ABORT_DONE, "ABORT_DONE", 200);
   tick(40);
   rd_only(AYB_REG_INT_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
-  adapt_read_bank(0, 1'b1);
+  adapt_read_bank(beam, 1'b1);
 
   // abort in the cycle of the last write
   meet_engine_start(1'b0);
-  last = meet_end_cycle(0, 0) + MEET_SOLVE_BEAM0;
+  last = meet_end_cycle(0, 0) + longint'(last_write);
   meet_write(last, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT);
   adapt_wait_int(AYB_INT_ABORT_DONE, "ABORT_DONE", 200);
   tick(40);
@@ -671,8 +674,8 @@ task automatic test_adapt_meet_done();
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
   tick(64);
-  adapt_read_bank(0, 1'b1);
-  adapt_read_bank(0, 1'b0);
+  adapt_read_bank(beam, 1'b1);
+  adapt_read_bank(beam, 1'b0);
   tick(100);
 endtask
 

@@ -607,6 +607,7 @@ task automatic run_test(string name);
     "adapt_meet_engine": test_adapt_meet_engine();
     "adapt_meet_take": test_adapt_meet_take();
     "adapt_meet_done": test_adapt_meet_done();
+    "adapt_meet_done_beam1": test_adapt_meet_done(1);
     "adapt_meet_point": test_adapt_meet_point();
     "adapt_meet_solve_end": test_adapt_meet_solve_end();
     "adapt_meet_solve_end_beam1": test_adapt_meet_solve_end(1);
