@@ -2050,9 +2050,8 @@ Results
 
 We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
 ``dv/tb/run_tests.py`` on the shared machine at a load of about 10. The
-streaming entries of ``TB_TESTS`` ran from a build of the same testbench
-before the new tests were added, which differs only in tasks that they do not
-call.
+streaming entries on seeds 2 to 4 ran from a build of the same testbench before
+the new tests were added, which differs only in tasks that they do not call.
 
 .. list-table::
    :header-rows: 1
@@ -2061,8 +2060,9 @@ call.
    * - item
      - result
    * - streaming entries of ``TB_TESTS``
-     - all 31 runs on seed 1 pass (394,361 checks) and all 31 runs on seeds 2
-       to 4 pass (402,379 checks), with every cover point hit in both sets
+     - all 31 runs on seed 1 pass (394,361 checks, and the same from the
+       final build) and all 31 runs on seeds 2 to 4 pass (402,379 checks),
+       with every cover point hit in both sets
    * - ``int_edges``
      - passes with 1,669 checks in 6,902 cycles (1 s of simulation). Every bit
        reads clear in the cycle before the one that *Interrupts* gives and set
