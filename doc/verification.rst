@@ -140,8 +140,7 @@ beat, so a setting written in cycle t acts on the beat of cycle t. It predicts:
   sticky status bits and ``irq``.
 
 Some register fields change a few cycles after the port event that causes them.
-The model holds the sticky status bits and COMMIT_BUSY to the cycles that the
-specification gives, and compares the other fields below only outside a window.
+The model holds them to the cycles that the specification gives.
 
 .. list-table::
    :header-rows: 1
@@ -153,9 +152,10 @@ specification gives, and compares the other fields below only outside a window.
      - in every read, from the cycle in which *Interrupts* sets each bit (see
        *Exact cycles in the streaming model*)
    * - BEAM_STATUS.LIVE and ARMED, LIVE and SHADOW registers
-     - except in the 3 cycles after a swap beat
+     - in every read, with the old roles and ARMED still set in the cycle
+       after the swap beat
    * - BEAM_STATUS.SHADOW_BUSY
-     - except from the swap beat to 10 cycles after it
+     - in every read, high from 2 to 8 cycles after each swap beat
    * - BEAM_STATUS.COMMIT_BUSY
      - in every read after a commit taken before the engine has run; after a
        later commit, not until a read has shown it clear
@@ -1965,8 +1965,9 @@ Exact cycles in the streaming model
 -----------------------------------
 
 The streaming model used to leave every INT_STATUS and ELEM_SAT bit open for 24
-cycles after its event, and COMMIT_BUSY open from 250 to 260 cycles after an
-idle commit. It now holds both to the cycles of the interface specification,
+cycles after its event, COMMIT_BUSY open from 250 to 260 cycles after an idle
+commit, and the bank roles, ARMED and SHADOW_BUSY open for a few cycles around
+each swap. It now holds them to the cycles of the interface specification,
 with the same rules as the adaptive checker:
 
 * Each event gives the first cycle in which its bit reads set, from the table
@@ -1986,6 +1987,11 @@ with the same rules as the adaptive checker:
   cycle after. Pending writes with a non-zero PSTRB and a second commit are
   expected to be refused exactly while it reads 1, and a CFG_QW or CFG_C read
   is taken in the first access cycle outside the clear and the copy.
+* A read in the cycle after a swap beat sees the old roles of the banks
+  (BEAM_STATUS.LIVE, the live and shadow registers) and ARMED still set, and
+  one a cycle later the new roles. ARMED also reads set in the cycle after a
+  write of ADAPTIVE that cancels the arm. SHADOW_BUSY reads high from 2 to 8
+  cycles after each swap beat and low in every other cycle.
 
 Once RUN or SINGLE has been written, the model still leaves the engine's own
 bits (WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT, WINDOW_LATE), the
@@ -2017,6 +2023,9 @@ parameter.
        and late, and a swap of each beam to full-scale weights whose beat
        overflows, each followed by a read of INT_STATUS (or ELEM_SAT) in the
        cycle before its bit reads set and, in a second round, in that cycle.
+       Further swaps of each beam, each followed by one read: BEAM_STATUS 1,
+       2, 8 and 9 cycles after the swap beat, and LIVE_W and SHADOW_W 1 and 2
+       cycles after it.
        A clear of LANE_MISMATCH in the cycle before it reads set and in that
        cycle. ADAPTIVE set over an armed index of each beam, read in the first
        cycle of ARM_CANCEL. Idle commits of each beam met by a BEAM_STATUS
@@ -2062,16 +2071,21 @@ the new tests were added, which differs only in tasks that they do not call.
    * - streaming entries of ``TB_TESTS``
      - all 31 runs on seed 1 pass (394,361 checks, and the same from the
        final build) and all 31 runs on seeds 2 to 4 pass (402,379 checks),
-       with every cover point hit in both sets
+       with every cover point hit in both sets. These counts are from the
+       model before the bank roles, ARMED and SHADOW_BUSY were made exact, and
+       the same logs checked again with the final model pass as well
    * - ``int_edges``
-     - passes with 1,669 checks in 6,902 cycles (1 s of simulation). Every bit
+     - passes with 1,925 checks in 7,954 cycles (1 s of simulation). Every bit
        reads clear in the cycle before the one that *Interrupts* gives and set
        in that cycle, ``irq`` is high in the completing cycle of each read
        taken one cycle early, a clear of LANE_MISMATCH in the cycle before it
        reads set leaves it set and one in that cycle clears it, and COMMIT_BUSY,
        the CFG_K refusal and BEAMb_COMMIT change in the specified cycles. The
        CFG_C read is taken 258 cycles after the commit, in the first cycle
-       after the copy
+       after the copy. One cycle after a swap beat BEAM_STATUS shows the old
+       LIVE with ARMED set and LIVE_W and SHADOW_W the old roles, one cycle
+       later the new ones, and SHADOW_BUSY reads low 1 and 9 cycles after the
+       beat and high 2 and 8 cycles after it
    * - ``adapt_status_change``
      - passes with 639 checks in 66,505 cycles (10 s). SOLVE_STATUS reads
        0x00200004 (BEAM1_FAULT, beam 1 cause 2) in the cycle after the first
@@ -2092,8 +2106,9 @@ the new tests were added, which differs only in tasks that they do not call.
        these gave at least one miss on the ``int_edges`` log: LANE_MISMATCH,
        ELEM_SAT, the overflow bits, SWAP and LATE, BEAMb_COMMIT and
        ABORT_DONE one cycle earlier and one later, ARM_CANCEL one later, the
-       copy one cycle shorter and longer, and ``irq`` one cycle earlier and
-       later. ARM_CANCEL one cycle earlier gives none, because no read can
+       copy one cycle shorter and longer, ``irq`` one cycle earlier and later,
+       the new roles of the banks one cycle earlier and later, and SHADOW_BUSY
+       starting or ending one cycle earlier or later. ARM_CANCEL one cycle earlier gives none, because no read can
        follow the write sooner. With the adaptive checker's SOLVE_STATUS one
        cycle earlier or later, ``adapt_status_change`` gave one miss each. On
        the logs of the earlier streaming tests most of these changes gave no

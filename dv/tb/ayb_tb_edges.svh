@@ -180,6 +180,10 @@ localparam int EDGE_SWAP_FROM = 3;  // swap beat to SWAP and LATE
 localparam int EDGE_ABORT_FROM = 4;
 localparam int EDGE_COMMIT_END = 258;  // idle commit to the first cycle of COMMIT_BUSY low
 localparam int EDGE_GAP = 24;
+localparam int EDGE_SWAP_DECIDE = 1;  // swap beat to the last read of the old roles
+// BEAM_STATUS reads after the swap beat: ARMED and the old LIVE, the new LIVE,
+// and both sides of the end of SHADOW_BUSY
+localparam int EDGE_STATUS_AFTER[4] = '{1, 2, 8, 9};
 
 // one beat in cycle at, with every lane valid or some
 task automatic edge_beat(longint at, bit partial);
@@ -221,6 +225,12 @@ endtask
 task automatic edge_swap(int beam, bit late, int offset);
   arm(beam, late ? tb_count - 2 : tb_count);
   edge_beat_read(1'b0, EDGE_SWAP_FROM, offset, AYB_REG_INT_STATUS);
+endtask
+
+// a swap beat in cycle s, then one read taken in s + offset
+task automatic edge_swap_read(int beam, int offset, logic [15:0] addr);
+  arm(beam, tb_count);
+  edge_beat_read(1'b0, 0, offset, beam_addr(beam, addr));
 endtask
 
 // commit taken in cycle t, then one access at t + EDGE_COMMIT_END + offset
@@ -272,6 +282,13 @@ task automatic test_int_edges();
       load_shadow(b, 16, 0, 1'b0);
       arm(b, tb_count);
       edge_beat_read(1'b0, EDGE_OVERFLOW_FROM, offsets[n], AYB_REG_INT_STATUS);
+    end
+
+    // the roles of the two banks, ARMED and SHADOW_BUSY around a swap
+    foreach (EDGE_STATUS_AFTER[n]) edge_swap_read(b, EDGE_STATUS_AFTER[n], AYB_BEAM_STATUS);
+    for (int offset = EDGE_SWAP_DECIDE; offset <= EDGE_SWAP_DECIDE + 1; offset++) begin
+      edge_swap_read(b, offset, AYB_BEAM_LIVE_W);
+      edge_swap_read(b, offset, AYB_BEAM_SHADOW_W);
     end
     enable_beam(b, 1'b0);
   end

@@ -10,7 +10,8 @@ NUM_DOF = 64
 LATENCY = 18
 CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
-SWAP_WINDOW = 3  # clocks around a swap in which bank state reads are open
+SWAP_DECIDE = 1  # a read in the cycle after the swap beat still sees the old roles
+SHADOW_BUSY = (2, 8)  # cycles after the swap beat in which SHADOW_BUSY reads high
 SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
 HOLD_FROM = 2  # first cycle after the swap beat in which the shadow is held
 RAM_CLEAR = 256  # cycles out of reset in which the constraint RAMs are cleared
@@ -474,7 +475,7 @@ class Beam:
         self.committed = BeamConfig()
         self.commit_cycle = None  # last accepted commit
         self.commit_start = None  # cycle its copy starts, None while the engine decides it
-        self.arm_cycle = None
+        self.cancel_cycle = None  # last write of ADAPTIVE that cancelled an arm
         self.engine_owned = False  # adaptive while the engine ran: banks no longer modelled
 
 
@@ -630,8 +631,14 @@ class StreamModel:
     def decode(self, addr):
         return decode(addr)
 
-    def swap_near(self, beam, cycle):
-        return any(cycle - SWAP_WINDOW <= c <= cycle for c in beam.swaps[-4:])
+    def live_seen(self, beam, cycle):
+        """Live bank as a read in cycle sees it, the roles changing from s + 2."""
+        return beam.live ^ (sum(c + SWAP_DECIDE == cycle for c in beam.swaps[-2:]) & 1)
+
+    def armed_seen(self, beam, cycle):
+        """ARMED up to the cycle after the swap beat that fires it or the write that cancels it."""
+        fired = bool(beam.swaps) and beam.swaps[-1] + SWAP_DECIDE == cycle
+        return int(beam.armed or fired or beam.cancel_cycle == cycle - 1)
 
     def int_expect(self, cycle):
         value = 0
@@ -699,21 +706,18 @@ class StreamModel:
                 return 0, self.loading, 0, None
             return 1, 0, 0, None
         beam = self.beams[unit]
-        near = self.swap_near(beam, cycle) or beam.engine_owned
-        bank_open = 0xFFFFFFFF if near else 0
-        live = beam.banks[beam.live]
-        shadow = beam.banks[1 - beam.live]
+        bank_open = 0xFFFFFFFF if beam.engine_owned else 0
+        live_bank = self.live_seen(beam, cycle)
+        live = beam.banks[live_bank]
+        shadow = beam.banks[1 - live_bank]
         if offset == B_CTRL:
             return 0, beam.enable | beam.adaptive << 1, 0, None
         if offset == B_STATUS:
-            value = beam.live | int(beam.armed) << 1 | int(not beam.adaptive) << 4
+            shadow_busy = any(c + SHADOW_BUSY[0] <= cycle <= c + SHADOW_BUSY[1]
+                              for c in beam.swaps[-4:])
+            value = live_bank | self.armed_seen(beam, cycle) << 1 | \
+                int(not beam.adaptive) << 4 | int(shadow_busy) << 5
             open_mask = 0
-            if near:
-                open_mask |= 0x3
-            if beam.arm_cycle is not None and cycle - beam.arm_cycle <= SWAP_WINDOW:
-                open_mask |= 0x2
-            if any(c <= cycle <= c + SHADOW_HOLD + 1 for c in beam.swaps[-4:]):
-                open_mask |= 0x20
             busy = self.commit_busy(beam, cycle)
             if busy is None:
                 open_mask |= 0x8
@@ -856,6 +860,7 @@ class StreamModel:
                 return 1, False
             if adaptive and not beam.adaptive and beam.armed:
                 beam.armed = False
+                beam.cancel_cycle = cycle
                 self.status[INT_ARM_CANCEL[b]].event(cycle + ARM_CANCEL_FROM, cycle)
                 self.cover["arm_cancel"] += 1
             if (value & 1) != beam.enable and self.position > 0:
@@ -881,7 +886,6 @@ class StreamModel:
             beam.arm_index = (beam.arm_hi << 32 | data) & CNT_MASK
             beam.arm_read = data
             beam.armed = True
-            beam.arm_cycle = cycle
             return 0, False
         if offset in (B_SHADOW_SCALE, B_SHADOW_TTD_LO, B_SHADOW_TTD_HI) or \
                 B_SHADOW_W <= offset < B_LIVE_W:
