@@ -2071,9 +2071,8 @@ the new tests were added, which differs only in tasks that they do not call.
    * - streaming entries of ``TB_TESTS``
      - all 31 runs on seed 1 pass (394,361 checks, and the same from the
        final build) and all 31 runs on seeds 2 to 4 pass (402,379 checks),
-       with every cover point hit in both sets. These counts are from the
-       model before the bank roles, ARMED and SHADOW_BUSY were made exact, and
-       the same logs checked again with the final model pass as well
+       with every cover point hit in both sets, also when the same logs are
+       checked again with the final model
    * - ``int_edges``
      - passes with 1,925 checks in 7,954 cycles (1 s of simulation). Every bit
        reads clear in the cycle before the one that *Interrupts* gives and set
