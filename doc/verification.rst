@@ -1993,7 +1993,7 @@ with the same rules as the adaptive checker:
   write of ADAPTIVE that cancels the arm. SHADOW_BUSY reads high from 2 to 8
   cycles after each swap beat and low in every other cycle.
 
-Once RUN or SINGLE has been written, the model still leaves the engine's own
+Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the model still leaves the engine's own
 bits (WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT, WINDOW_LATE), the
 COMMIT bits and the COMMIT_BUSY of later commits open, and the SWAP, LATE and
 DISCARD bits of a beam that is adaptive while the engine runs. Only ABORT_DONE
@@ -2023,12 +2023,11 @@ parameter.
        and late, and a swap of each beam to full-scale weights whose beat
        overflows, each followed by a read of INT_STATUS (or ELEM_SAT) in the
        cycle before its bit reads set and, in a second round, in that cycle.
-       Further swaps of each beam, each followed by one read: BEAM_STATUS 1,
-       2, 8 and 9 cycles after the swap beat, and LIVE_W and SHADOW_W 1 and 2
-       cycles after it.
        A clear of LANE_MISMATCH in the cycle before it reads set and in that
-       cycle. ADAPTIVE set over an armed index of each beam, read in the first
-       cycle of ARM_CANCEL. Idle commits of each beam met by a BEAM_STATUS
+       cycle. Further swaps of each beam, each followed by one read of
+       BEAM_STATUS 1, 2, 8 or 9 cycles after the swap beat, or of LIVE_W or
+       SHADOW_W 1 or 2 cycles after it. ADAPTIVE set over an armed index of
+       each beam, read in the first cycle of ARM_CANCEL. Idle commits of each beam met by a BEAM_STATUS
        read, a CFG_K write and an INT_STATUS read one cycle before and in the
        first cycle of each change, and by a CFG_C read that waits for the copy.
        Two aborts with the engine idle, each read one cycle before and in the
@@ -2107,8 +2106,8 @@ the new tests were added, which differs only in tasks that they do not call.
        ABORT_DONE one cycle earlier and one later, ARM_CANCEL one later, the
        copy one cycle shorter and longer, ``irq`` one cycle earlier and later,
        the new roles of the banks one cycle earlier and later, and SHADOW_BUSY
-       starting or ending one cycle earlier or later. ARM_CANCEL one cycle earlier gives none, because no read can
-       follow the write sooner. With the adaptive checker's SOLVE_STATUS one
+       starting or ending one cycle earlier or later. ARM_CANCEL one cycle
+       earlier gives none, because no read can follow the write sooner. With the adaptive checker's SOLVE_STATUS one
        cycle earlier or later, ``adapt_status_change`` gave one miss each. On
        the logs of the earlier streaming tests most of these changes gave no
        miss, because those tests read no register in the cycles around an
