@@ -1993,10 +1993,11 @@ with the same rules as the adaptive checker:
   write of ADAPTIVE that cancels the arm. SHADOW_BUSY reads high from 2 to 8
   cycles after each swap beat and low in every other cycle.
 
-Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the model still leaves the engine's own
-bits (WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT, WINDOW_LATE), the
-COMMIT bits and the COMMIT_BUSY of later commits open, and the SWAP, LATE and
-DISCARD bits of a beam that is adaptive while the engine runs. Only ABORT_DONE
+Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the model still
+leaves the engine's own bits (WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT,
+WINDOW_LATE), the COMMIT bits and the COMMIT_BUSY of later commits open, and
+the SWAP, LATE and DISCARD bits and the banks of a beam that is adaptive while
+the engine runs. Only ABORT_DONE
 stays exact, because its cycle depends on the write alone. The adaptive
 checker holds those bits in the adaptive tests, and ``int_engine``,
 ``abort_engine`` and the ``reset_solve`` tests check them in the testbench
