@@ -1968,7 +1968,9 @@ The streaming model used to leave every INT_STATUS and ELEM_SAT bit open for 24
 cycles after its event, COMMIT_BUSY open from 250 to 260 cycles after an idle
 commit, and the bank roles, ARMED and SHADOW_BUSY open for a few cycles around
 each swap. It now holds them to the cycles of the interface specification,
-with the same rules as the adaptive checker:
+with the same rules as the adaptive checker. These rules replace the sticky
+bit and commit rules in *Model additions* of *Register, interrupt and reset
+tests*:
 
 * Each event gives the first cycle in which its bit reads set, from the table
   in *Interrupts*: a partial beat and a saturating ingest sample from the lane
