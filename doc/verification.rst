@@ -2099,7 +2099,7 @@ We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
    * - time of the new tests
      - 45 s of simulation and 45 s of model checks in all (wall time of each
        run alone), 44 s of the checks for the three adaptive tests. A second
-       run of the four simulations at a higher load took 61 s
+       run of the three adaptive simulations at a higher load took 60 s
    * - figures moved by a cycle
      - with copies of the model changed at run time and not kept, each of
        these gave at least one miss on the ``int_edges`` log: LANE_MISMATCH,
