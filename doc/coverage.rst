@@ -64,9 +64,10 @@ check runs on every log, exactly as without coverage.
   ``record.txt`` with the result and the test list.
 * Each unit target (``test-cov``, ``test-fp``, ``test-solver``) writes
   ``coverage.dat`` in its own build folder and ``record.txt`` when it passes.
-* ``make coverage`` reuses a target's runs only when its record exists, no file
-  under ``rtl``, ``dv`` or ``sw`` is newer, and for the top level the record's
-  test list is ``TB_TESTS``. Otherwise it runs the target first, so ``make
+* ``make coverage`` reuses a target's runs only when its record exists, neither
+  the top-level makefile nor any file under ``rtl``, ``sw`` or ``dv`` (outside
+  ``dv/coverage`` and ``dv/mutants``) is newer, and for the top level the
+  record's test list is ``TB_TESTS``. Otherwise it runs the target first, so ``make
   coverage`` alone builds and runs every test.
 * A failed target, a missing data file or a data file older than its simulator
   fails the report. The data files are merged into ``$(BUILD)/coverage/merged.dat``
@@ -112,7 +113,9 @@ Results
 
 We ran ``make coverage`` in the last full run of ``.ci/run``, over the 125
 top-level runs and the three unit testbenches. It passed, with all 32 cover
-points hit.
+points hit, and the table below is from that run. A later run of ``.ci/run``,
+over 132 top-level runs, also passed ``make coverage``, but its figures per unit
+were not recorded here.
 
 .. list-table::
    :header-rows: 1

@@ -175,9 +175,10 @@ Adaptation budget
 
 The solve schedule does not depend on the data. The phases below were measured
 in the solver's unit testbench (``make test``, ``test-solver``) and the total at
-the top level (``test-top``). The estimator hands the last pair over 141 clocks
-after the window-end beat. Its last write-back is checked against the
-specification's 144 clocks in its own unit testbench (``test-cov``).
+the top level (``test-top``). The estimator's phase ends 141 clocks after the
+window-end beat, and ``cov_win_ready`` rises in the next clock. Its last
+write-back is checked against the specification's 144 clocks in its own unit
+testbench (``test-cov``).
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +186,7 @@ specification's 144 clocks in its own unit testbench (``test-cov``).
 
    * - phase
      - clocks
-     - plan budget
+     - budget
    * - last snapshot pair in the estimator
      - 141
      - 144

@@ -28,7 +28,7 @@ First review
        constraints. A commit with unequal TTD, or setting ADAPTIVE while the
        committed TTD values are unequal, is refused. SINR is evaluated on the
        steered vectors.
-     - ``adaptive_rules``, ``adapt_ttd_refuse``, ``adapt_sinr``
+     - ``adaptive_rules``, ``adapt_ttd_refuse``, ``adapt_sinr1`` to ``adapt_sinr3``
    * - R2
      - With K below 4 the fixed 4x4 Gram matrix is singular, or stale columns from
        an earlier configuration or from reset reach the solve.
@@ -79,7 +79,7 @@ Second review
      - fix
      - covered by
    * - S1
-     - With WINDOW_INTERVAL at 270, a commit made during window N takes effect at
+     - With WIN_INTERVAL at 270, a commit made during window N takes effect at
        window N + 1 while solve N still runs, so solve N mixes the old C with the
        new f, K, TTD, shift or quiescent set without any fault.
      - high

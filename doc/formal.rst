@@ -131,7 +131,8 @@ with their group and are proved like the others.
      - PDR, each lane
      - pass, 1,958 s for the whole target
 
-The whole target ran in 95 s on a shared machine. Run times vary with load.
+The times above are those of one run of ``make formal`` on a shared machine, 95 s
+in all. Run times vary with load, and the README gives those of the CI runs.
 
 ``make formal-sched`` ran its nine tasks two at a time on the same machine while
 it carried a load of about 20 on 8 cores, so its 1,958 s say little about the
@@ -144,11 +145,8 @@ With the fault of checker row A13 (see *Verification plan*) in a copy of the
 sequencer, a bounded check of lane 0 fails the column entry 0 property at step
 16.
 
-With the mirror checker bound, ``make test-top`` ran ``random_config``,
-``reset_traffic``, ``reset_alone``, ``reset_solve`` and ``adapt_reset`` (seed 1
-each) after the mirror of the covariance group was changed to reset its answer
-line. All five passed and no mirror assertion fired. The other top-level tests
-were not run with this version of the mirror.
+The mirror checker is bound in every top-level build, so every run of ``make
+test`` runs it in every top-level test.
 
 Assumptions
 -----------

@@ -469,4 +469,5 @@ solve, and random holds on beam 1. The bound checker asserts that no write reach
 a held beam, that rows are read only while the window is ready, that a RAM bank
 has one writer per cycle and is never read at the word being written, that an
 abort stops writes at once, and that every result reaches the column-buffer entry
-of the lane that produced it. The last run gave 193 checks passed and none failed.
+of the lane that produced it. The results of ``make test-solver`` are in
+*Verification plan*, section Solver unit test.

@@ -372,8 +372,9 @@ run hit:
   after the swap, and one refused for an adaptive beam;
 * a CFG_QW or CFG_C access held behind the clear or a commit copy;
 * an arm refused and an arm cancelled by ADAPTIVE, a commit refused and accepted;
-* an enable change while streaming, a partial PSTRB, an unprivileged write and a
-  status clear.
+* an enable change while streaming, a partial PSTRB, an unprivileged write, a
+  status clear, and a clear in the clock of an event of its bit
+  (``clear_in_event_clock``).
 
 Results
 -------
@@ -438,7 +439,7 @@ corrected model on seeds 1 to 20 and 21 to 40 (``SOAK_FIRST=21``).
    * - design faults
      - none found
    * - CI after the second seeds
-     - ``make test`` runs 91 top-level runs, all pass, 32 of 32 cover points.
+     - ``make test`` then ran 91 top-level runs, all passing, 32 of 32 cover points.
        On the 8-core machine, while other jobs held a load of 13 to 15, its
        wall time went from 122 s to 220 s and 237 s in two runs, and its CPU
        time (user and system) from 286 s to 481 s. The added 195 CPU seconds
@@ -498,8 +499,8 @@ The ``tuser`` bank bits must show every automatic swap exactly where *Automatic
 swaps* puts it, which depends on the cycle of the beam's last shadow write in
 that schedule.
 
-Misses are printed as a list. A check that fails on an issue listed in *Known
-issues* prints ``KNOWN`` with the issue's name and does not fail the run. ``make test-model-adaptive`` checks the
+Misses are printed as a list, and a check that fails on a listed issue is
+reported as *Known issues* describes. ``make test-model-adaptive`` checks the
 model pieces themselves against exact rational arithmetic, ``numpy.einsum`` and
 SciPy. The solver model runs each factorization and substitution step on NumPy
 arrays of encodings, and the self-test also checks these array operators against
@@ -990,8 +991,8 @@ on a shared machine, of which ``adapt_meet_last`` is the longest at 9 s and 4 s.
    * - late swaps
      - every late automatic swap of every adaptive run is on the beat in the
        cycle of the last shadow write, and a swap sample whose beat is in that
-       cycle swaps on time with LATE clear. Before the weight bank's fix on main
-       the same runs showed every late swap one beat later
+       cycle swaps on time with LATE clear. Before the weight bank's fix the
+       same runs showed every late swap one beat later
    * - KNOWN checks
      - a clear of ADAPTIVE in the cycle of the last write leaves SOLVE_CYCLES at
        13,165 (``clear-at-last-write``), an abort one cycle after the last write
@@ -1064,15 +1065,15 @@ cycle to complete in the third. ``adapt_meet_last`` now also reads the shadow
 back, and ``adapt_clear_alone``, ``adapt_clear_both`` and ``reset_first`` were
 added.
 
-On the RTL of main before the change, ``adapt_clear_alone`` failed with 10
+On the RTL before the change, ``adapt_clear_alone`` failed with 10
 misses: after a clear one cycle before the last write, weight 63 of the shadow
 read 0 instead of the new value, after a clear in the cycle of the last write
 SHADOW_SCALE and SHADOW_TTD read their old values, and SOLVE_CYCLES read one
 clock short. ``reset_first`` stopped on ``a_no_ready_after_release``, because
 an access that started in the first cycle out of reset completed in the second.
 
-We then ran ``make test-top TB_JOBS=2 TB_PAR=2`` on this branch merged with the
-RTL of the registered clear and the later port opening, 109 runs. It took 19
+We then ran ``make test-top TB_JOBS=2 TB_PAR=2`` on the RTL with the registered
+clear and the later port opening, 109 runs. It took 19
 minutes on the shared machine.
 
 .. list-table::
@@ -1140,7 +1141,7 @@ swap beat drops the pending swap, and it expects BEAMb_DISCARD only when a swap
 or a result was dropped.
 
 To see that the run tells the outcomes apart, we checked the seed 1 log again
-with two altered copies of the checker, kept outside the repository. A copy
+with two altered copies of the checker, which are not kept. A copy
 that lets a clear leave the pending swap in place reported 1,412 misses, and
 one that lets the swap beat win over a clear in its own cycle reported 1,204.
 The first of these is at the clear in the cycle of the beat, where that copy
@@ -1149,7 +1150,7 @@ the live bank that it then gets wrong.
 
 We ran ``make test-top TB_JOBS=2 TB_PAR=2`` with ``adapt_clear_swap`` on seeds
 1 and 2, and then with ``adapt_clear_alone``, ``adapt_clear_both`` and
-``adapt_meet_last`` on seed 1, on the RTL of this branch. The other entries
+``adapt_meet_last`` on seed 1, on the RTL of that revision. The other entries
 were not rerun, because only the test list, the new test and the checker's
 list of scenarios changed.
 
@@ -1329,8 +1330,8 @@ simulations and checks together.
      - in all three aborts during the writes, the word scheduled in the abort
        cycle (weight 31 of beam 1, the scale and TTD of beam 0, weight 63 of
        beam 1) holds the new value, and the word scheduled one cycle later the
-       old one. A copy of the checker that took those words as old, kept
-       outside the repository, reported exactly these five reads
+       old one. An altered copy of the checker that took those words as old
+       (not kept) reported exactly these five reads
    * - commit at the configuration point
      - at interval 270, commits at beam 0's last write, one cycle before the end
        and in the cycle in which it ends are used by the next solve, and one a
@@ -1366,9 +1367,8 @@ section Configuration point and prefetch). The change is confined to
 ``ayb_solver_ctrl``, and the adaptive checker holds the COMMIT_BUSY rule
 strictly again.
 
-By our reading of the old RTL, a commit that waited for a solve of beam 0 alone
-took effect 262 cycles after the end even with a long idle, two cycles past the
-bound. No test reads COMMIT_BUSY at the bound in that case, before or after the
+A commit that waits for a solve of beam 0 alone is read at its bound by
+``adapt_commit_bound`` (*Exact cycles of the engine*), which was added after this
 change.
 
 We rebuilt the testbench (``make tb-build``) and ran ``dv/tb/run_tests.py`` with
@@ -1485,7 +1485,7 @@ in cycle s:
   whether a swap whose result is still being written counts as pending.
 
 To see that these checks can fail, we checked the two logs again with six
-altered copies of the checker, kept outside the repository. SHADOW_BUSY high up
+altered copies of the checker, which are not kept. SHADOW_BUSY high up
 to s + 9 gave one miss, SHADOW_BUSY from s + 3 one, LIVE from s + 3 one, AUTO
 expected 0 after the last shadow write ten, AUTO still pending 100 cycles after
 the swap eight, and the swap and late events placed 30 cycles early three, all
@@ -1579,7 +1579,7 @@ Model additions
   interval at each start beat, so a write counted only from the start after the
   next one. The specification gives no outcome for a write that puts the start
   behind the valid beats already counted, and the checker fails a run that
-  makes one. In one run outside the repository, WIN_INTERVAL 280 written
+  makes one. In one run that is not kept as a test, WIN_INTERVAL 280 written
   25,003 beats after a start beat started the next window 21 beats later, on
   the next multiple of the snapshot period counted from that start beat.
 * An abort in the middle of a window ends that window. The checker kept the
@@ -1624,8 +1624,7 @@ were not rerun, because their model did not change.
      - a copy of the checker that takes the interval at the start beat, as
        before, reports 819 misses on the ``adapt_meet_control`` log, and a copy
        whose checker and lane table take partial beats as valid beats reports
-       907 on the ``adapt_gap_mismatch`` log. Both copies were kept outside the
-       repository
+       907 on the ``adapt_gap_mismatch`` log. Neither copy is kept
 
 Port status bits, a beam range fault and the deferred start
 -----------------------------------------------------------
@@ -1766,7 +1765,7 @@ every adaptive entry of ``TB_TESTS`` with two jobs.
      - 66 runs, all pass with no KNOWN check, in 1,207 s with two jobs and
        2,333 s of CPU time, with the present checker and testbench
    * - altered checkers
-     - copies of the checker kept outside the repository. With the set cycle
+     - altered copies of the checker, which are not kept. With the set cycle
        of LANE_MISMATCH moved to c + 1 or c + 3 they report 2 and 3 misses on
        the ``adapt_gap_mismatch`` log, with that of ELEM_SAT moved to c + 4
        or c + 6 two misses each on the ``adapt_full`` log, and with that of
@@ -1882,7 +1881,7 @@ it at the earliest, so for DISCARD and ARM_CANCEL only the first cycle in which
 they read set can be read, and the tests read exactly that cycle.
 
 To see that the new checks can fail, we checked the logs of the four tests again
-with altered copies of the checker, kept outside the repository, each with one
+with altered copies of the checker, which are not kept, each with one
 figure moved by a cycle. Each of these gave at least one miss: the copy length
 one cycle shorter or longer, the idle copy start one cycle later, the engine idle
 in the cycle after the end of a solve that wrote, the write phase one cycle
@@ -1916,9 +1915,8 @@ logs of the other 63 ``adapt_*`` entries of ``TB_TESTS``, left by an earlier
 passing run of ``make test`` on the same RTL and testbench sources. Two of those
 tests simulated again with the new testbench gave byte-identical logs. All 63
 pass with no KNOWN check, with 923,703 checks in 745 s of CPU time. The
-streaming entries were not rerun, and the streaming model keeps its earlier
-bounds (INT_STATUS bits open for 24 cycles after their events, COMMIT_BUSY open
-from 250 to 260 cycles after an idle commit).
+streaming entries were not rerun, and the streaming model keeps the bounds of
+*Streaming model* and its model additions.
 
 .. list-table::
    :header-rows: 1
@@ -1990,9 +1988,9 @@ the late starts and the window-active level. Every row read must equal the exact
 sum, arrive two cycles after its request and be read exactly once in a read-out
 that was released. While reset is asserted every estimator output must be low.
 The last write-back of every handed-over window must be at most 144 cycles after
-its window-end beat was on the ports, and the hand-over exactly 141 cycles after
-that beat. The
-run fails unless each disturbance above happened and was followed by a window
+its window-end beat was on the ports, and ``cov_win_ready`` must rise exactly 142
+cycles after that beat (``HANDOVER`` of 141 in the script counts to the cycle
+before). The run fails unless each disturbance above happened and was followed by a window
 whose read-out completed.
 
 .. list-table::
@@ -2142,8 +2140,8 @@ after the column buffers were rebuilt so that each entry is written by the lane
 that owns it. Both runs of ``make test-solver`` and all 68 top-level runs pass on
 both. Before the rebuild, the corner run was checked with its first 21 cases
 (242 checks), and the last four cases were added afterwards and pass on both.
-After the rebuilt column buffers and the registered ADAPTIVE clear had both
-reached the main line, ``make test-solver`` (193 and 280 checks) and 14 runs of
+On the RTL with both the rebuilt column buffers and the registered ADAPTIVE
+clear, ``make test-solver`` (193 and 280 checks) and 14 runs of
 the top level (the three new tests, ``adapt_kseq``, ``adapt_dead``, ``int_engine``
 and ``reset_solve`` on seeds 1 and 2) were run again, and all pass. The other
 adaptive tests were not run again on that revision.
@@ -2368,8 +2366,10 @@ checks. The later batches ran with the checkers as committed, the first before
 the lane timing assertions and the command rule of the quiet count were added.
 ``make test-top TB_TESTS=adapt_sinr1:1`` passed with 9,534 checks and no
 assertion, and so did ``adapt_abort``, ``adapt_reset``, ``reset_solve``,
-``abort_engine``, ``adapt_kseq`` and ``adapt_dead`` on seed 1. The other
-top-level tests were not run with these checkers.
+``abort_engine``, ``adapt_kseq`` and ``adapt_dead`` on seed 1. The checkers are
+bound in every top-level build, so every later run of ``make test`` runs them in
+every top-level test. No single run of ``make mutants-checkers`` over all 22
+rows with the present checkers has been made.
 
 Gate-level tests
 ----------------
@@ -2425,7 +2425,9 @@ clock. With those models the weight-bank netlist failed ``swap_manual`` on
 Checkers bound inside the unit look at nets that synthesis renames or removes,
 so their binds are dropped from that unit's build. The list of dropped binds is
 written to ``dropped_binds.txt``. The checkers bound to ``ayb_top``
-(``ayb_port_chk`` and ``ayb_reset_mirror_chk``) stay in every build.
+(``ayb_port_chk`` and ``ayb_reset_mirror_chk``) stay in the build of every
+other unit. In the build of the top's own netlist only ``ayb_port_chk``, which
+reads the ports alone, stays.
 
 The solver's eight sequencers (``ayb_solver_seq``) differ only in their
 ``LANE`` parameter, and the part flow maps a module once. Each ``LANE`` value is
@@ -2453,6 +2455,9 @@ missing, and both are part of ``make gate-test-solver-parts`` and
    * - unit
      - test
      - checkers left out
+   * - ``ayb_top``
+     - ``random_config`` seed 1
+     - ``ayb_reset_mirror_chk``
    * - ``ayb_regs``
      - ``regs_strobe`` seed 1
      - ``ayb_regs_chk``, ``ayb_regs_mirror_chk``
