@@ -19,6 +19,15 @@ about its neighbours are assertions in the mirror, so the top-level tests check
 that the real neighbours keep them. The APB host rules that the register-file
 group assumes are asserted by the top-level port checker.
 
+The lane schedule group has no module in the mirror file. Its counterparts are
+the column buffer checks in ``dv/checkers/ayb_solver_chk.sv`` (*Verification
+plan*, section Column buffer schedule checks), which hold the pivot-column reads
+and the pivot hold one to one. Its per-lane rules on T (own rows in T = Z g, own
+distances in the back substitution, no update landing with a back-substitution
+write, the beam of a T read) have no concurrent assertion of their own, and
+simulation checks only their consequences across all lanes
+(``a_t_one_writer_per_row`` and ``a_t_read_one_beam``).
+
 Running
 -------
 
