@@ -200,6 +200,9 @@ assertions, killed 28 of the 30 rows and proved M21 and M24 equivalent, with no
 row left unexplained. The new assertions stop M03 (``a_command_when_quiet``)
 and M07 (``a_a_nxt_read_not_pivot``) in the solver unit testbench.
 
+The result column below quotes the first failure of the run in which each row
+was first killed. M03, M07 and M20 now stop first on the assertions named above.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 9 10 18 28 28
