@@ -2146,6 +2146,25 @@ the top level (the three new tests, ``adapt_kseq``, ``adapt_dead``, ``int_engine
 and ``reset_solve`` on seeds 1 and 2) were run again, and all pass. The other
 adaptive tests were not run again on that revision.
 
+Register header
+---------------
+
+``make header-check``, a part of ``make test``, checks ``sw/ayb_regs.h`` against
+the register map. ``sw/check_header.py`` reads every localparam of
+``ayb_regmap.vh``, and those of ``ayb_params.vh`` whose names the header also
+defines, and builds a C program with the header under GCC (``-std=c99 -Wall
+-Werror``). The program prints each of those names and the address helpers
+(``AYB_ELEM_ADDR``, ``AYB_BEAM_ADDR``, ``AYB_BEAM_WORD_ADDR`` and
+``AYB_BEAM_CFG_C_ADDR``) for every element, for the first, second and last word
+of SHADOW_W, CFG_QW and CFG_F and for the first and last word of each CFG_C
+column on both beams, and the script compares every value with the one it
+computes from the include files. A missing name, a different value, a line of
+an include file that it cannot parse, a compile error or a missing compiler
+fails the target. Header macros without a localparam of the same name (the
+reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the field
+macros ``AYB_SOL_ST_PIVOT``, ``AYB_SOL_ST_CAUSE``, ``AYB_SCALE`` and ``AYB_CPLX``)
+are not compared.
+
 Column buffer schedule checks
 -----------------------------
 
