@@ -1497,7 +1497,7 @@ Results
 We built the testbench with ``make tb-build`` and ran the two tests with
 ``dv/tb/run_tests.py``. Because the checker changed for every adaptive test, we
 also ran the other 57 ``adapt_*`` entries of ``TB_TESTS`` with it, on the
-present RTL. No run failed and no check printed KNOWN. The streaming entries
+RTL of that revision. No run failed and no check printed KNOWN. The streaming entries
 were not rerun, because their model did not change.
 
 .. list-table::
@@ -1593,7 +1593,7 @@ Results
 We built the testbench with ``make -j2 TB_JOBS=2 tb-build`` and ran each new
 test alone. Because the checker changed, we then ran every adaptive entry of
 ``TB_TESTS`` with ``dv/tb/run_tests.py`` and two jobs, 65 runs with the two new
-ones, on the present RTL. All 65 pass with no KNOWN check. The streaming entries
+ones, on the RTL of that revision. All 65 pass with no KNOWN check. The streaming entries
 were not rerun, because their model did not change.
 
 .. list-table::
@@ -1763,7 +1763,7 @@ every adaptive entry of ``TB_TESTS`` with two jobs.
        one a cycle later clears it. 28.0 s of CPU time
    * - all adaptive entries
      - 66 runs, all pass with no KNOWN check, in 1,207 s with two jobs and
-       2,333 s of CPU time, with the present checker and testbench
+       2,333 s of CPU time, with the checker and testbench of that revision
    * - altered checkers
      - altered copies of the checker, which are not kept. With the set cycle
        of LANE_MISMATCH moved to c + 1 or c + 3 they report 2 and 3 misses on
