@@ -1497,8 +1497,8 @@ Results
 We built the testbench with ``make tb-build`` and ran the two tests with
 ``dv/tb/run_tests.py``. Because the checker changed for every adaptive test, we
 also ran the other 57 ``adapt_*`` entries of ``TB_TESTS`` with it, on the
-RTL of that revision. No run failed and no check printed KNOWN. The streaming entries
-were not rerun, because their model did not change.
+RTL of that revision. No run failed and no check printed KNOWN. The streaming
+entries were not rerun, because their model did not change.
 
 .. list-table::
    :header-rows: 1
@@ -1593,8 +1593,8 @@ Results
 We built the testbench with ``make -j2 TB_JOBS=2 tb-build`` and ran each new
 test alone. Because the checker changed, we then ran every adaptive entry of
 ``TB_TESTS`` with ``dv/tb/run_tests.py`` and two jobs, 65 runs with the two new
-ones, on the RTL of that revision. All 65 pass with no KNOWN check. The streaming entries
-were not rerun, because their model did not change.
+ones, on the RTL of that revision. All 65 pass with no KNOWN check. The
+streaming entries were not rerun, because their model did not change.
 
 .. list-table::
    :header-rows: 1
@@ -1990,8 +1990,8 @@ that was released. While reset is asserted every estimator output must be low.
 The last write-back of every handed-over window must be at most 144 cycles after
 its window-end beat was on the ports, and ``cov_win_ready`` must rise exactly 142
 cycles after that beat (``HANDOVER`` of 141 in the script counts to the cycle
-before). The run fails unless each disturbance above happened and was followed by a window
-whose read-out completed.
+before). The run fails unless each disturbance above happened and was
+followed by a window whose read-out completed.
 
 .. list-table::
    :header-rows: 1
