@@ -203,9 +203,10 @@ For every positive finite a with fields e and f, the operator does the following
 
 We measured the error of the result against the exact 1/sqrt(a) for all 2^25
 pairs of ``odd`` and f (``make test-fp``, which runs ``rsqrt_bound.py``). The
-scaling by 2^-k is exact, so this covers every positive finite input. The largest error is 1.974 ulp, so the result is always
-within 2 ulp, where an ulp is 2^(E - 24) for the exact result in [2^E, 2^(E + 1)).
-The result is not correctly rounded, and a model must follow the steps above.
+scaling by 2^-k is exact, so this covers every positive finite input. The
+largest error is 1.974 ulp, so the result is always within 2 ulp, where an ulp
+is 2^(E - 24) for the exact result in [2^E, 2^(E + 1)). The result is not
+correctly rounded, and a model must follow the steps above.
 
 Fixed point to float
 ~~~~~~~~~~~~~~~~~~~~
