@@ -333,8 +333,8 @@ next one starts 15 clocks later, when every result has been written. The back
 substitution runs 64 steps of 32 clocks, both beams in each step.
 
 Phases for a solve with both beams taking part, in clocks after the window-end
-beat, measured in the unit testbench with a ready 128 clocks after the window-end
-pulse:
+beat, measured in the unit testbench (``make test-solver``) with a ready 128
+clocks after the window-end pulse:
 
 .. list-table::
    :header-rows: 1
