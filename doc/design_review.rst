@@ -4,7 +4,7 @@ Design review
 The architecture plan was reviewed against the requirements before the design
 started, and a second set of cases from reading the plan arrived while the units
 were being written. Each case below was worked through the plan step by step and
-held for it. The fix is in the specification (*Ayacucho-ABF interface
+failed on it. The fix is in the specification (*Ayacucho-ABF interface
 specification*) and in the RTL, and every row names the test or run that covers it.
 
 First review
