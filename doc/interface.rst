@@ -313,12 +313,21 @@ itself.
 * Writing ENGINE_CTRL.SINGLE while RUN is low starts one window in the same way.
   It is ignored while RUN is high or a window or solve is in flight, and in a
   write that sets ABORT or writes RUN.
-* A window cannot start before the read-out of the previous one has finished. If
-  that would happen, the start moves to the first valid beat after the read-out
-  and INT_STATUS.WINDOW_LATE is set. With the documented interval range this occurs
-  only when RUN is set while the read-out of a single window is in progress.
+* No window starts while another window or its read-out is in flight. With the
+  start beat of a window on the lane ports in cycle s and its window-end beat in
+  cycle c, a start that would take a valid beat on the ports in cycles s + 1 to
+  c + 402 takes the first valid beat on the ports in cycle c + 403 or later
+  instead, and INT_STATUS.WINDOW_LATE is set. A start that meets no valid beat
+  before cycle c + 403 is not late. With the documented interval range this
+  occurs only when RUN is set while a single window or its read-out is in flight,
+  by a write taken in cycles s + 1 to c + 402.
 * The window-end beat is the one carrying the 256th snapshot. The counter index of
-  its lane 0 is recorded in WIN_END and WINDOW_END is set.
+  its lane 0 is recorded in WIN_END and WINDOW_END is set. With the window-end
+  beat on the lane ports in cycle c, a WIN_END_LO read taken in cycle c + 2 or
+  later returns the new index and one taken in c + 1 or earlier the previous
+  one. WIN_END therefore changes one cycle before WINDOW_END reads set (c + 3).
+  A WIN_END_HI read returns bits [47:32] of the index that the last WIN_END_LO
+  read returned, so a pair of reads gives one index even across a window end.
 
 The covariance of a window is R = sum over its snapshots of z z^H. Its 2,080
 unique entries R[i][j], j = i + s mod 64 for s = 0..31 and every i, and
@@ -329,11 +338,17 @@ previous sums, so no state of a window reaches the next.
 The sums of a window are complete at most 144 cycles after its window-end beat.
 If that beat is on the lane ports in cycle c, the write-back of the last
 accumulator row for the window's final snapshot pair is in cycle c + 144 or
-earlier, and the read-out to the solver can start in the cycle after it. The
-figure covers the six cycles until the last snapshot reaches the estimator and
-the 64 reads and 64 write-backs of the pair on the one-port accumulator RAM, each
-write-back at least three cycles after its read. It is part of the adaptation
-time.
+earlier. The figure covers the six cycles until the last snapshot reaches the
+estimator and the 64 reads and 64 write-backs of the pair on the one-port
+accumulator RAM, each write-back at least three cycles after its read. It is
+part of the adaptation time.
+
+The estimator hands the sums over at a fixed cycle inside that figure. Its last
+write-back is in cycle c + 141 or earlier, and the read-out of the sums to the
+solver runs in cycles c + 142 to c + 403, whatever the data and the valid gaps,
+unless an abort stops it. ENGINE_STATUS.READOUT reads 1 in exactly these
+cycles. The read-out ends in cycle c + 403, so the earliest start beat of the
+next window is on the lane ports in that cycle.
 
 Beam configuration
 ~~~~~~~~~~~~~~~~~~
@@ -361,10 +376,15 @@ committed (used by the engine).
      - 64 weights {Q, I} and exponent Eq, in the weight bank format
 
 A write of 1 to CFG_COMMIT.COMMIT requests a commit. It is refused with PSLVERR if
-the pending TTD values are not all equal or a commit of that beam is already
-waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
-commit takes effect, any write to that beam's pending configuration is refused with
-PSLVERR, so the committed set is exactly the one that stood at the request.
+the pending TTD values are not all equal or the beam's COMMIT_BUSY is set. This
+holds while an earlier commit of the beam waits and while its copy runs, up to
+the cycle in which it takes effect. A refused commit has no effect, and the
+earlier commit keeps its copy start and the cycle in which it takes effect. An
+accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the commit takes
+effect, any write to that beam's pending configuration is refused with PSLVERR,
+so the committed set is exactly the one that stood at the request. CFG_COMMIT is
+not part of the pending configuration, and a write of 0 to COMMIT is accepted
+with no effect, also while COMMIT_BUSY is set.
 
 Every solve has a configuration point, after which its constraint load starts.
 It is the cycle of its window's start beat, or the cycle in which the previous
@@ -393,7 +413,9 @@ the copy starts in cycle k, the commit takes effect in cycle k + 256.
 COMMIT_BUSY reads 1 from the cycle after the request up to cycle k + 256 and 0
 from cycle k + 257, and INT_STATUS.BEAMb_COMMIT reads set from k + 258. The
 pending copy then equals the committed one, so a later partial update changes
-only the fields it writes. The copy starts as follows:
+only the fields it writes. A commit request or pending-configuration write of
+the beam taken in cycle k + 256 is still refused, and one taken in k + 257 is
+accepted. The copy starts as follows:
 
 .. list-table::
    :header-rows: 1
@@ -628,7 +650,8 @@ write or of a request means its cycle t.
      - first access cycle that is not in the clear of the constraint RAMs
      - 1 to 257
    * - read of CFG_QW or CFG_C
-     - first access cycle in which the beam's constraint RAM is free
+     - first access cycle that is neither in the clear nor in a commit copy of
+       the beam
      - 2 to 515
 
 * A write with PSTRB = 0000 is timed as a write, whether it is accepted or
@@ -643,14 +666,19 @@ write or of a request means its cycle t.
   and then takes up to 13, only when the host armed the second swap in the cycle
   in which the first was decided. A third swap cannot follow, because it would
   need an arm while the write is held.
-* The constraint RAMs are cleared in the first 256 cycles out of reset (both
-  beams), and a beam's RAM is busy with its commit copy from the cycle after the
-  commit is taken (or from the cycle the waiting commit starts) until the cycle
-  in which the commit takes effect, 257 cycles. An accepted write to CFG_QW or
-  CFG_C waits only for the clear, because a copy always runs under COMMIT_BUSY,
-  which refuses it. A read waits for both, so a read that starts in the clear
-  can also wait for a commit copy that starts at its end. The engine's own
-  reads of the committed copy never delay the host.
+* The constraint RAMs of both beams are cleared in cycles r to r + 255, with r
+  the first cycle out of reset. The RAM of beam b is busy with a commit copy in
+  cycles k to k + 256 of every commit of beam b, with k the cycle in which the
+  copy starts (see *Beam configuration*). An accepted write to CFG_QW or CFG_C
+  waits only for the clear, because a copy always runs under COMMIT_BUSY, which
+  refuses it. A read waits for both. Nothing else delays these accesses. The
+  engine reads only the committed copy, so its own reads never delay the host,
+  and a copy of one beam does not delay an access to the other.
+* Once the clear has ended, a read waits for one copy at most, because no
+  commit of the beam can be requested while the read is held. A read whose
+  first access cycle is k therefore completes in k + 259, with 259 wait states.
+  Only a read that starts in the clear can wait for the clear and then for a
+  copy that starts at its end, up to 515 wait states.
 * PREADY is high for exactly one cycle per access, its completing cycle. PRDATA
   and PSLVERR are zero in every other cycle. PRDATA is zero for a write and for a
   refused read. The next transfer starts with its setup phase as APB4 requires.
@@ -1116,10 +1144,27 @@ Requests that meet
        after that
    * - pending-configuration write while COMMIT_BUSY
      - refused with PSLVERR
+   * - commit of a beam while an earlier commit of it waits or copies
+       (COMMIT_BUSY), copy starting in cycle k
+     - refused with PSLVERR and no effect, and the earlier commit is unchanged.
+       A request taken in k + 256 is refused and one taken in k + 257 accepted
+   * - write of 0 to CFG_COMMIT while COMMIT_BUSY
+     - accepted, no effect
    * - host access to CFG_C or CFG_QW while the clear after reset or a commit
        copy uses that RAM
      - wait states until the clear or copy ends; order between them is the
        engine's first
+   * - host access to CFG_C or CFG_QW while the engine reads the committed
+       configuration
+     - no wait state added, the engine reads only the committed copy
+   * - RUN set while a single window or its read-out is in flight (window-end
+       beat in cycle c)
+     - the first window of the run starts at the first valid beat on the ports
+       in cycle c + 403 or later, with WINDOW_LATE if a valid beat was passed
+       over. A RUN write taken in c + 403 or later starts at once
+   * - WIN_END_LO read next to a window end (window-end beat in cycle c)
+     - a read taken in c + 1 or earlier returns the previous index, one taken
+       in c + 2 or later the new one
    * - abort during a bank write
      - the shadow write scheduled in the cycle of the abort is the last one made,
        no swap follows and the live bank stays
