@@ -587,7 +587,11 @@ Abort
 
 Writing ENGINE_CTRL.ABORT, or clearing RUN, stops the current window and any solve
 within 8 cycles and discards their results and any pending automatic swaps. The
-live banks are not touched. A solve that has ended (see *Solve and result*) in
+live banks are not touched. A window-end beat on the lane ports in the cycle of
+the abort or later ends no window, so WIN_END keeps its value and WINDOW_END is
+not set. One on the ports in the cycle before the abort ends its window as usual
+(WIN_END and WINDOW_END), and the abort then discards the solve of that window,
+which sets no SOLVE_DONE. A solve that has ended (see *Solve and result*) in
 the cycle of the abort or earlier is not discarded. SOLVE_STATUS, SOLVE_CYCLES
 and SOLVE_DONE take its values as usual, and only an automatic swap whose swap
 sample's beat is on the lane ports in the cycle of the abort or later is
@@ -820,6 +824,32 @@ Global block
 
 Beam fault causes: 0 none, 1 shared fault, 2 Gram pivot, 3 non-finite value,
 4 exponent or shift out of range.
+
+The fields of ENGINE_STATUS read 1 in the cycles below, counted in the cycles in
+which the reads are taken. The start beat of a window is on the lane ports in
+cycle s and its window-end beat in cycle c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - reads 1
+   * - WINDOW
+     - from cycle s + 2 up to cycle c + 141
+   * - READOUT
+     - in the cycles of the read-out (see *Windows and snapshots*)
+   * - SOLVE
+     - from cycle c + 3 up to the cycle before the solve ends (see *Solve and
+       result*)
+   * - WRITE
+     - from the first cycle of the write phase up to the last cycle of beam 1's
+       slot, two cycles before the phase ends (see *Solve and result*), also
+       when no beam takes part
+
+Several fields can read 1 in the same cycle, for example WINDOW and SOLVE in
+cycles c + 3 to c + 141. After an abort taken in cycle t every field reads 0
+from cycle t + 2 until the next window starts.
 
 Element block
 ~~~~~~~~~~~~~
@@ -1165,6 +1195,10 @@ Requests that meet
    * - WIN_END_LO read next to a window end (window-end beat in cycle c)
      - a read taken in c + 1 or earlier returns the previous index, one taken
        in c + 2 or later the new one
+   * - abort next to a window-end beat on the lane ports in cycle c
+     - an abort taken in cycle c or earlier ends no window (WIN_END unchanged, no
+       WINDOW_END), and one taken in c + 1 lets the window end (WIN_END,
+       WINDOW_END) and discards its solve, with no SOLVE_DONE
    * - abort during a bank write
      - the shadow write scheduled in the cycle of the abort is the last one made,
        no swap follows and the live bank stays
