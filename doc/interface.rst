@@ -1138,7 +1138,8 @@ Requests that meet
    * - counter preset while an automatic swap is scheduled
      - no effect on the swap, which counts samples from the window end
    * - counter preset in the cycle of a valid beat
-     - the preset wins: the next beat takes the written value
+     - the preset wins: that beat takes the written value X for lane 0, and the
+       next valid beat takes X + 2
    * - swap index on a window's last snapshot
      - the window-end beat uses the old bank (or the new one from the swap sample
        on); the covariance is unsteered, so the window sums do not depend on it
