@@ -346,9 +346,8 @@ part of the adaptation time.
 The estimator hands the sums over at a fixed cycle inside that figure. Its last
 write-back is in cycle c + 141 or earlier, and the read-out of the sums to the
 solver runs in cycles c + 142 to c + 403, whatever the data and the valid gaps,
-unless an abort stops it. ENGINE_STATUS.READOUT reads 1 in exactly these
-cycles. The read-out ends in cycle c + 403, so the earliest start beat of the
-next window is on the lane ports in that cycle.
+unless an abort stops it. The next window starts no earlier than the last of
+these cycles (see the list above).
 
 Beam configuration
 ~~~~~~~~~~~~~~~~~~
