@@ -655,7 +655,7 @@ write or of a request means its cycle t.
    * - read of CFG_QW or CFG_C
      - first access cycle that is neither in the clear nor in a commit copy of
        the beam
-     - 2 to 515
+     - 2 to 511
 
 * A write with PSTRB = 0000 is timed as a write, whether it is accepted or
   refused.
@@ -680,8 +680,11 @@ write or of a request means its cycle t.
 * Once the clear has ended, a read waits for one copy at most, because no
   commit of the beam can be requested while the read is held. A read whose
   first access cycle is k therefore completes in k + 259, with 259 wait states.
-  Only a read that starts in the clear can wait for the clear and then for a
-  copy that starts at its end, up to 515 wait states.
+  Only a read that starts in the clear can wait for the clear and then for the
+  copy of a commit accepted in it, which starts in cycle r + 256. That read is
+  taken in r + 513 and completes in r + 515. The commit is taken in cycle r + 1
+  at the earliest, so the first access cycle of the read is r + 4 or later and
+  it has 511 wait states at most.
 * PREADY is high for exactly one cycle per access, its completing cycle. PRDATA
   and PSLVERR are zero in every other cycle. PRDATA is zero for a write and for a
   refused read. The next transfer starts with its setup phase as APB4 requires.
