@@ -677,9 +677,10 @@ write or of a request means its cycle t.
   refuses it. A read waits for both. Nothing else delays these accesses. The
   engine reads only the committed copy, so its own reads never delay the host,
   and a copy of one beam does not delay an access to the other.
-* Once the clear has ended, a read waits for one copy at most, because no
-  commit of the beam can be requested while the read is held. A read whose
-  first access cycle is k therefore completes in k + 259, with 259 wait states.
+* Once the clear has ended, a read waits for one copy at most, because a beam
+  has one commit in flight at a time and no new one can be requested while the
+  read is held. A read whose first access cycle is k completes in k + 259, with
+  259 wait states.
   Only a read that starts in the clear can wait for the clear and then for the
   copy of a commit accepted in it, which starts in cycle r + 256. That read is
   taken in r + 513 and completes in r + 515. The commit is taken in cycle r + 1
