@@ -307,7 +307,7 @@ beats (``AYB_SNAP_PERIOD``). The first snapshot of a window is the start beat
 itself.
 
 * Setting ENGINE_CTRL.RUN starts a window at the first valid beat on the ports in
-  the cycle of the write or later. Further windows start every WINDOW_INTERVAL
+  the cycle of the write or later. Further windows start every WIN_INTERVAL
   snapshot periods (270 to 1023, reset value 563), counted from the previous start
   beat in valid beats.
 * Writing ENGINE_CTRL.SINGLE while RUN is low starts one window in the same way.
@@ -380,8 +380,8 @@ holds while an earlier commit of the beam waits and while its copy runs, up to
 the cycle in which it takes effect. A refused commit has no effect, and the
 earlier commit keeps its copy start and the cycle in which it takes effect. An
 accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the commit takes
-effect, any write to that beam's pending configuration is refused with PSLVERR,
-so the committed set is exactly the one that stood at the request. CFG_COMMIT is
+effect, any write with a non-zero PSTRB to that beam's pending configuration is
+refused with PSLVERR (see *APB access* for PSTRB = 0000), so the committed set is exactly the one that stood at the request. CFG_COMMIT is
 not part of the pending configuration, and a write of 0 to COMMIT is accepted
 with no effect, also while COMMIT_BUSY is set.
 
@@ -629,8 +629,8 @@ write or of a request means its cycle t.
      - taken in (t)
      - wait states
    * - every refused access (unmapped address, read-only register, PPROT[0] low,
-       bad PSTRB, shadow not owned, refused commit or arm, pending write while
-       COMMIT_BUSY, out-of-range value), whatever its address
+       bad PSTRB, shadow not owned, refused commit or arm, pending write with a
+       non-zero PSTRB while COMMIT_BUSY, out-of-range value), whatever its address
      - first access cycle
      - 1
    * - read of a register of the global block other than COUNTER_LO and
@@ -709,11 +709,10 @@ write or of a request means its cycle t.
   that the host does not own, or PPROT[0] low. A pending-configuration write
   with PSTRB = 0000 while COMMIT_BUSY is accepted and changes nothing.
 * The limits of WIN_INTERVAL, SWAP_OFFSET and CFG_K apply to the field value that
-  the write would leave after byte merging. Bits outside the field are ignored. A write to a read-only register or an unmapped address is
-  refused whatever its PSTRB.
+  the write would leave after byte merging. Bits outside the field are ignored.
 * PSLVERR is returned, and the access has no effect, for an unmapped address, a
   write to a read-only register, a refused ownership, a refused commit or arm, a
-  pending-configuration write while COMMIT_BUSY, and every out-of-range value
+  pending-configuration write with a non-zero PSTRB while COMMIT_BUSY, and every out-of-range value
   listed with the registers. A refused read returns zero.
 
 Registers
@@ -998,9 +997,6 @@ Beam b (0 or 1) at 0x1000 (b + 1).
      - 0
      - pending constraint entry (i, j) at +0x400 + 0x100 j + 4 i, RAM
 
-Every write to CFG_K, CFG_SCALE, CFG_TTD, CFG_F, CFG_QW and CFG_C is refused while
-the beam's COMMIT_BUSY is set.
-
 The fields of BEAM_STATUS read 1 in the cycles given below, counted in the
 cycles in which the reads are taken. A swap beat is on the lane ports in cycle
 s, and the window-end beat of a solve in cycle c.
@@ -1177,7 +1173,8 @@ Requests that meet
        c + 142 (LOADING) after the window-end beat in c, and from the next one
        after that
    * - pending-configuration write while COMMIT_BUSY
-     - refused with PSLVERR
+     - refused with PSLVERR, except with PSTRB = 0000, which is accepted and
+       changes nothing
    * - commit of a beam while an earlier commit of it waits or copies
        (COMMIT_BUSY), copy starting in cycle k
      - refused with PSLVERR and no effect, and the earlier commit is unchanged.
