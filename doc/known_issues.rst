@@ -208,7 +208,7 @@ Weaknesses
   between the solver's parts are split into single bits in the netlist.
 * Setting ADAPTIVE with unequal committed TTD values cannot be reached, because a
   commit with unequal values is always refused. The check stays in the register
-  file and its branch is excluded from coverage with this reason.
+  file as a continuous assignment, which carries no coverage point.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
   ``round_floor``, whose patterns are fixed, ``adapt_pivot_last``,
   ``adapt_range_fault``, the four tests of exact engine cycles
@@ -216,6 +216,26 @@ Weaknesses
   ``adapt_status_edges``) and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI.
+* The mutant table has no row in the combiner, pre-steering or the register
+  file (its one register-file row, M22, was dropped with its line), so no fault of
+  those units is planted.
+* The first mutant draw was committed together with the results of its first
+  run, not before any run.
+* ``make test-soak`` was last run when the suite had 45 tests. The 32 tests
+  added since (``reset_first``, three ``meet_*`` tests and 28 ``adapt_*`` tests)
+  have run only on their CI seeds.
+* Four solver branches are not hit in ``make coverage`` (the write unit's
+  ``ST_META`` hold, the control's window end during a solve, and the sequencer's
+  ``SC_ROWS`` and ``SC_COL`` waits). The coverage notes give each with its
+  reason; none is excluded or shown unreachable.
+* The lane schedule proof's per-lane rules on T have no concurrent assertion of
+  their own. Simulation checks only ``a_t_one_writer_per_row`` and
+  ``a_t_read_one_beam``.
+* The CI time aim of half an hour is missed. The last full ``.ci/run`` took
+  1,832 s on 8 shared cores, and the runs since have been longer.
+* ``sw/check_header.py`` does not compare header macros that have no localparam
+  (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
+  field macros).
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
