@@ -4,8 +4,9 @@ Design review
 The architecture plan was reviewed against the requirements before the design
 started, and a second set of cases from reading the plan arrived while the units
 were being written. Each case below was worked through the plan step by step and
-failed on it. The fix is in the specification (*Ayacucho-ABF interface
-specification*) and in the RTL, and every row names the test or run that covers it.
+failed on it. Where a fix is made, it is in the specification (*Ayacucho-ABF
+interface specification*) and in the RTL, and the row names the test or run that
+covers it. The rows of the last section are still open.
 
 First review
 ------------
@@ -205,3 +206,153 @@ Corrections after the first design
        third because the schedule needs four 64:1 operand choices per lane.
      - ``test-solver`` with the column buffer checker, every adaptive test in
        ``test-top``, ``make synth SYNTH_TOP=ayb_solver_colbuf``
+
+Review of the corrections
+-------------------------
+
+The corrections C1, C2 and D1 to D4 changed the plan after the first design, so
+they were reviewed in the same way, by a reviewer who had no part in them. We read
+the requirements, the plan with its first review, the rows above and, for each
+correction, the sections that state the changed mechanism: *Clock and reset*,
+*Weight banks and swaps*, *Adaptive engine*, *APB access* and the register cycle
+tables of the interface specification, the pipeline, host ports and adaptation
+budget of the design notes, and *Control*, *Schedule* and *Column buffers* of
+*Weight solver*. The RTL and the testbench were not read, and nothing was run.
+Three cases failed. Their fixes are open and no test covers them yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - D1. RUN is high, a window starts in cycle s and its window-end beat is on
+       the ports in cycle c, with continuous valid beats. A write of RUN = 0 is
+       taken in c + 1. It aborts, the window ends (WIN_END, WINDOW_END), its
+       solve is discarded, the read-out does not run and the engine is idle from
+       c + 2. A write of RUN = 1 is then taken in c + 4. The rule in *Windows and
+       snapshots* of the interface specification defers every start that would
+       take a beat in s + 1 to c + 402, so the window starts at the beat in
+       c + 403 with WINDOW_LATE. The sentence
+       after it says this occurs only when RUN is set during a single window, and
+       *Abort* says the read-out is stopped, so the window starts at the beat in
+       c + 4 without WINDOW_LATE. The two readings move the next window end, its
+       solve and its swap by 399 clocks, and a SINGLE written in c + 4 with RUN
+       low meets the same question. The same holds for any abort taken in c + 1
+       to c + 402 and a restart before c + 403.
+     - low
+     - open
+     - none yet
+   * - V2
+     - D2. Both beams are adaptive at the window end in cycle c. ADAPTIVE of beam
+       0 is cleared in c + 2, so beam 0 takes part and leaves in c + 3 with
+       BEAM0_DISCARD. A dead element with zero loading then gives a shared
+       fault. *Faults and fallback* sets the cause of every participating
+       beam to 1 and writes each participating beam's quiescent set, but beam 0
+       gets no write, so it no longer counts as participating there, and *Solve
+       and result* gives cause 0 only to a beam that did not take part. The
+       beam 0 cause in SOLVE_STATUS (0 or 1) has no single value. With a Gram
+       pivot fault of beam 0 alone instead, BEAM0_FAULT and cause 2 are likewise
+       given neither for nor against a beam that has left.
+     - low
+     - open
+     - none yet
+   * - V3
+     - D4. The column values of column 0 are loaded from the read-out. *Column
+       buffers* in *Weight solver* says that entry d (for example d = 5, kept by
+       lane 4) is written only by the lane that keeps its distance, in the sweeps
+       and in the load of column 0 alike, and a few lines later that the loader
+       writes column 0 of a through ports of its own. A checker written from the
+       notes (one writer per entry) fails on one of the two. No result at the
+       ports changes.
+     - low
+     - open
+     - none yet
+
+Cases worked through that found no fault:
+
+* C1. The last snapshot reaches the estimator in c + 6. Its 64 reads take every
+  other clock (126 clocks from the first to the last), and each write-back
+  follows its read by an odd number of clocks, at least three. The last
+  write-back therefore lands in c + 132 plus the spacing, plus one if the first
+  read waits for its slot. That is c + 144 at most for a spacing of up to 11, so
+  the 141 of the design fits the specification's 144.
+* C1. A final pair that follows the previous pair by 128 valid beats, with and
+  without an odd gap before the window-end beat, does not wait for the earlier
+  pass. The earlier pass writes back only in write slots, and each row is
+  written back before the final pass reads it.
+* C1 and D1, adaptation budget. The plan's phases give 12,744 clocks. The
+  measured phases (141, 265, 10,044, 461, 2,050 and 270) add up to 13,231,
+  which is 1,169 clocks under the specification's limit of 14,400. The
+  Cholesky and back substitution phases exceed their own budgets of 9,300 and
+  1,900 by 744 and 150 clocks. The latency of 18 clocks is not touched by any
+  correction.
+* C2. A read of SHADOW_W or LIVE_W taken in s + 1 and in s + 2 next to a swap beat
+  in s returns the old and then the new roles, two cycles after it is taken.
+* C2. A shadow write whose first access cycle is s + 2 is taken in s + 9 with 8
+  wait states. With a second swap armed in s + 1 and firing up to s + 7, it is
+  taken in the second swap's cycle plus 9, at most 13 wait states. An automatic
+  swap followed by a clear of ADAPTIVE and a late arm gives 7. A third swap needs
+  an arm during the held write, which a single APB host cannot issue.
+* C2 and D3. A CFG_C read that starts in the clear after reset, with a commit
+  taken in r + 1 (copy r + 256 to r + 512), is taken in r + 513 and completes in
+  r + 515, 511 wait states after its first access cycle r + 4.
+* D1. SOLVE_CYCLES was recomputed from the write phase table for every set of
+  beams (13,231, 13,165, 13,167 and 13,106) and for a clear of beam 0 in
+  c + 13,120, which gives weights 0 to 19, beam 1's scale in c + 13,187 and
+  13,187, as the specification's example states.
+* D1. No swap hold can meet a write phase. The previous automatic swap is at most
+  14,400 valid beats after its window end, or at the first valid beat after its
+  last write, while the next window end is at least 17,280 valid beats later
+  (WIN_INTERVAL 270), or 16,723 clocks later for a RUN window deferred behind a
+  single one. The counts are therefore constant.
+* D1. A commit waiting at the minimum interval is copied from F + 3 = c + 13,237,
+  takes effect in c + 13,493 and its 512 constraint reads end near c + 14,010,
+  well before the next window end in c + 17,280 (or c + 16,723 when deferred).
+* D2. A clear of ADAPTIVE in S - 1, S, S + 63 and S + 64 of a beam's slot gives
+  no write, weight 0, weights 0 to 63 and the full result, and the slot rows
+  agree at each boundary.
+* D2. A clear taken in the cycle of the beam's last shadow write L, with the late
+  swap beat in L, gives no swap and BEAMb_DISCARD, because the done pulse in
+  L + 1 meets the registered bit low. A clear in L + 1 leaves that swap made and
+  discards nothing.
+* D2. Beam 1 cleared in c + 13,166, between beam 0's last write and its own first
+  write, ends the solve in c + 13,166. The engine is idle from c + 13,167, and a
+  waiting commit is copied from c + 13,168 with RUN low or from F + 3 =
+  c + 13,173 at a configuration point.
+* D2. A clear taken in c + 2 makes the beam take part and leave, AUTO reads 1 in
+  c + 3 only and BEAMb_DISCARD is set. Setting ADAPTIVE again in c + 5 gives no
+  write in that solve.
+* D2. Setting ADAPTIVE in c + 1 cancels an arm whose beat is in c + 1, and an arm
+  whose beat is in c swaps with a hold in c + 2 to c + 8, long before the write
+  phase in c + 13,101.
+* D3. An access whose first access cycle is r is taken in r + 1 and completes in
+  r + 2, or r + 3 for a read from a unit, one wait state more than the table.
+  With PSEL and PENABLE held through reset the same holds from r. A CFG_C write
+  starting in r is taken in r + 256 with 257 wait states. A lane beat in r takes
+  counter index 0, and a preset written by that first access applies from r + 1.
+* D3. A commit is taken in r + 1 and RUN in r + 4, which starts a window at once
+  and takes the commit at its configuration point. The copy runs from r + 256
+  to r + 512, the load waits for it, and the window ends 16,320 valid beats
+  after its start.
+* D4. The lane distances l + 1, 16 - l, 17 + l and 32 - l cover 1 to 32 exactly
+  once. In column 0 (entries 1 to 63, entries d and 64 - d in the same lane) and
+  in column 40 (entries 1 to 23) every entry has one writing lane.
+* D4. Only the lane of row j + 1 issues that right-hand-side row in sweep j, and
+  sweeps are 15 clocks apart after the last issue, so the ORed pivot-row word of
+  Z never merges two results.
+
+Not covered by this review:
+
+* The issue order of the lanes cycle by cycle, which the documents do not give.
+  Within one back substitution step every row of T has one writer, but we did
+  not work out whether results of two overlapping steps can reach one row in the
+  same cycle (D4).
+* The timing and area figures of C2, D2, D3 and D4, which come from synthesis
+  runs and were not recomputed.
+* The write-back spacing of the estimator, which the documents do not state, so
+  only the range allowed by the stated rules was checked for C1 and D1.
