@@ -31,6 +31,10 @@ CONTROL_WORDS = set("""valid vld en enable ready busy done start end state st cn
 # Simulation binary of each test target, used to tell a build error from a failing run.
 BINARIES = {"test-cov": "cov/obj/ayb_cov_tb", "test-fp": "fp/obj/tb_fp",
             "test-solver": "solver/obj_dir/tb_solver", "test-top": "tb/obj/ayb_tb"}
+# Make variable that passes simulator arguments to each test target's runs.
+RUN_ARGS = {"test-solver": "SOLVER_RUN_ARGS", "test-top": "TB_RUN_ARGS"}
+ERROR_LIMIT = 0
+ASSERTION_FAILED = re.compile(r"^\[([^\]]*)\] %Error: .*Assertion failed in (\S+?):")
 KILL_PATTERNS = re.compile(r"%Error|Assertion failed|\$fatal|watchdog|MISMATCH|\bFAIL|\bERROR|Traceback|"
                            r"\b[1-9]\d* (failed|disagree)")
 
@@ -333,7 +337,7 @@ def make_tree(name, row=None):
     return tree, f"applied at line {number + 1}"
 
 
-def run_make(tree, test, timeout, log_name="run.log"):
+def run_make(tree, test, timeout, log_name="run.log", extra=()):
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MAKELEVEL", "MFLAGS")}
     # Every tree compiles into one cache, so a row recompiles only what its fault changed.
     env.setdefault("CCACHE_DIR", str(WORK.parent / "ccache"))
@@ -345,12 +349,20 @@ def run_make(tree, test, timeout, log_name="run.log"):
     with log.open("w") as handle:
         try:
             result = subprocess.run(["make", "-C", str(tree), "BUILD=build", f"TB_JOBS={BUILD_JOBS}", "TB_PAR=1",
-                                     *test.split()], stdout=handle, stderr=subprocess.STDOUT, env=env,
+                                     *test.split(), *extra], stdout=handle, stderr=subprocess.STDOUT, env=env,
                                     timeout=timeout)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
     return code, time.time() - start, log
+
+
+def run_texts(tree, test, log):
+    """Outputs of the simulations of a run, each top-level test on its own, then the make log."""
+    texts = []
+    if test.startswith("test-top"):
+        texts = [path.read_text(errors="replace") for path in sorted((tree / "build/tb").glob("*.out"))]
+    return texts + [log.read_text(errors="replace")]
 
 
 def judge(tree, test, code, log):
@@ -399,15 +411,66 @@ def fired(assertion, log):
     return None
 
 
+def first_failing_cycle(text):
+    """Time stamp and names of the assertions that failed at the first failing time of a run,
+    and whether the run went on past that time."""
+    stamp, names, lines = None, [], text.splitlines()
+    for number, line in enumerate(lines):
+        match = ASSERTION_FAILED.match(line.strip())
+        if not match:
+            continue
+        if stamp is None:
+            stamp = match.group(1)
+        elif match.group(1) != stamp:
+            return stamp, names, True
+        names.append(match.group(2).split(".")[-1])
+        last = number
+    if stamp is None:
+        return None, [], False
+    return stamp, names, any("Verilog $finish" in line for line in lines[last + 1:])
+
+
+def judge_first_cycle(assertion, texts):
+    """Judge a row by every assertion that failed in the first failing cycle of the first
+    simulation that has one, or None if none failed."""
+    for text in texts:
+        stamp, names, closed = first_failing_cycle(text)
+        if stamp is not None:
+            break
+    else:
+        return None
+    listing = " ".join(sorted(set(names)))
+    if not closed:
+        return "undecided", f"run ended at the first failing time [{stamp}] ({listing})"
+    if assertion in names:
+        return "killed", f"{assertion} failed at the first failing time [{stamp}] ({listing})"
+    return "other-kill", f"{assertion} did not fail at the first failing time [{stamp}] ({listing})"
+
+
 def run_row(row, timeout):
     tree, applied = make_tree(row["id"], row)
     if tree is None:
         return row, "line-gone", applied, 0.0
-    code, seconds, log = run_make(tree, row["test"], timeout)
+    target = row["test"].split()[0]
+    extra = []
+    if ERROR_LIMIT:
+        if target not in RUN_ARGS:
+            return row, "not-run", f"{target} takes no simulator arguments, so it cannot run past an assertion", 0.0
+        extra = [f"{RUN_ARGS[target]}=+verilator+error+limit+{ERROR_LIMIT}"]
+    code, seconds, log = run_make(tree, row["test"], timeout, extra=extra)
     (tree / "exit_code").write_text(f"{code}\n")
     status, evidence = judge(tree, row["test"], code, log)
-    # A row that names an assertion counts as killed only when that assertion failed.
     expected = re.match(r"fires (\w+)", row["note"])
+    # A run that goes on past an assertion failure is judged by every assertion that
+    # failed in its first failing cycle, because several can fail together.
+    if expected and ERROR_LIMIT and status in ("killed", "survived"):
+        first = judge_first_cycle(expected.group(1), run_texts(tree, row["test"], log))
+        if first:
+            status, evidence = first
+        elif status == "killed":
+            status, evidence = "other-kill", f"no assertion failed: {evidence}"
+        return row, status, evidence, seconds
+    # A row that names an assertion counts as killed only when that assertion failed.
     if expected and status == "killed":
         line = fired(expected.group(1), log)
         if line:
@@ -497,7 +560,7 @@ def run(units, ids, jobs, timeout):
 
 
 def main():
-    global WORK, BUILD_JOBS, TABLE
+    global WORK, BUILD_JOBS, TABLE, ERROR_LIMIT
     parser = argparse.ArgumentParser(description="Draw and run the RTL mutants of dv/mutants/mutants.tsv.")
     sub = parser.add_subparsers(dest="command", required=True)
     add = sub.add_parser("draw")
@@ -507,6 +570,9 @@ def main():
     go.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 for the cores over the build jobs")
     go.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one row")
     go.add_argument("--timeout", type=int, default=2400)
+    go.add_argument("--error-limit", type=int, default=0,
+                    help="assertion failures at which a row's simulation stops, 0 for the first, "
+                         "and the row is judged by its first failing cycle")
     go.add_argument("--table", default=str(TABLE), help="table of rows, relative to the work tree")
     go.add_argument("ids", nargs="*")
     for command in (add, go):
@@ -520,6 +586,7 @@ def main():
         draw(args.per_class)
         return 0
     BUILD_JOBS = args.build_jobs
+    ERROR_LIMIT = args.error_limit
     cores = len(os.sched_getaffinity(0))
     jobs = args.jobs or max(1, cores // BUILD_JOBS)
     return run(args.units.split(), args.ids, jobs, args.timeout)

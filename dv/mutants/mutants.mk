@@ -13,7 +13,13 @@ mutants-ci:
 	$(MUTANTS_RUN) --units "$(MUTANTS_CI_UNITS)"
 
 # Checker faults, outside CI: each row must make its named assertion fire. One
-# row at a time, so the builds stay at two compile jobs.
+# row at a time, so the builds stay at two compile jobs. A row's simulation runs
+# on past its assertion failures, up to the limit, and the row passes when its
+# named assertion is among those that failed in the first failing cycle. A fault
+# often breaks several assertions in one cycle, and the simulator reports only
+# the first of them when it stops there.
+CHECKER_ERROR_LIMIT := 500
+
 .PHONY: mutants-checkers
 mutants-checkers:
-	$(MUTANTS_RUN) --jobs 1 --table dv/mutants/checker_faults.tsv
+	$(MUTANTS_RUN) --jobs 1 --error-limit $(CHECKER_ERROR_LIMIT) --table dv/mutants/checker_faults.tsv

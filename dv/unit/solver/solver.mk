@@ -15,11 +15,12 @@ test-solver:
 	  +incdir+rtl/include -F rtl/common/common.f \
 	  -F rtl/solver/solver.f dv/checkers/ayb_solver_chk.sv dv/unit/solver/tb_solver.sv
 	$(PYTHON) dv/unit/solver/run_solver.py --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
-	  --work $(SOLVER_BUILD)/run --sim-args +verilator+coverage+file+$(SOLVER_BUILD)/coverage_main.dat
+	  --work $(SOLVER_BUILD)/run \
+	  --sim-args "+verilator+coverage+file+$(SOLVER_BUILD)/coverage_main.dat $(SOLVER_RUN_ARGS)"
 	$(PYTHON) dv/unit/solver/run_solver.py --set corner --sim $(SOLVER_BUILD)/obj_dir/tb_solver \
 	  --work $(SOLVER_BUILD)/corner \
 	  --sim-args "+verilator+rand+reset+2 +verilator+seed+3 \
-	  +verilator+coverage+file+$(SOLVER_BUILD)/coverage_corner.dat"
+	  +verilator+coverage+file+$(SOLVER_BUILD)/coverage_corner.dat $(SOLVER_RUN_ARGS)"
 	verilator_coverage --write $(SOLVER_BUILD)/coverage.dat \
 	  $(SOLVER_BUILD)/coverage_main.dat $(SOLVER_BUILD)/coverage_corner.dat
 	echo "test-solver ok" > $(SOLVER_BUILD)/record.txt
