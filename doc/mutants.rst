@@ -124,9 +124,18 @@ with a note that starts with ``waived:``. At most two rows may be waived.
 ``--table`` runs another table of the same format, in its own folder under
 ``build/mutants``. A row whose note reads ``fires <assertion>`` counts as killed
 only when that assertion is reported as failed, and as ``other-kill`` when the
-test fails some other way. ``make mutants-checkers`` runs the checker faults of
-``dv/mutants/checker_faults.tsv`` this way (see *Verification plan*, section
-Column buffer schedule checks). Those rows are not part of the 30.
+test fails some other way.
+
+With ``--error-limit N`` the simulations of a row stop at the Nth assertion
+failure instead of the first. The runner passes ``+verilator+error+limit+N``
+through ``SOLVER_RUN_ARGS`` of ``make test-solver`` or ``TB_RUN_ARGS`` of ``make
+test-top``, and a row of any other test is ``not-run``. A named row then counts
+as killed when its assertion is among those that failed in the first cycle in
+which any assertion failed, and as ``undecided`` when its simulation ends within
+that cycle. ``make mutants-checkers`` runs the checker faults of
+``dv/mutants/checker_faults.tsv`` this way, with a limit of 500 (see
+*Verification plan*, section Column buffer schedule checks). Those rows are not
+part of the 30.
 
 Equivalent rows
 ---------------

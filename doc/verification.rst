@@ -2219,9 +2219,17 @@ one-line fault in a copy of the RTL, never in the product. The rows are kept in
 assertion in the note. ``make mutants-checkers`` runs them outside CI with the
 mutant runner (see *Mutation test*): it runs ``make test-solver`` on the
 unchanged RTL first, then each row in its own copy under
-``build/mutants/checker_faults``, one at a time with two compile jobs. A row
-counts only when its own assertion is reported as failed in the log. Any other
-failure is listed as ``other-kill`` and fails the target.
+``build/mutants/checker_faults``, one at a time with two compile jobs.
+
+A fault often breaks several assertions in one cycle, and the simulator reports
+only the first of them when it stops at the first failure. The simulations of a
+row therefore run on until 500 assertions have failed
+(``+verilator+error+limit+500``), and the row counts only when its own assertion
+is among those that failed in the first cycle in which any assertion failed. A
+row is listed as ``other-kill`` when its assertion is not among them or when its
+test fails with no assertion, and as ``undecided`` when its simulation ends
+within that first failing cycle. Both fail the target. A normal ``make
+test-solver`` still stops at the first assertion failure.
 
 .. list-table::
    :header-rows: 1
@@ -2306,7 +2314,7 @@ failure is listed as ``other-kill`` and fails the target.
      - ``ayb_solver_ctrl.v``
      - ``localparam [4:0] DRAIN = 5'd14;``
      - ``localparam [4:0] DRAIN = 5'd4;``
-     - ``a_pivot_holds_in_flight``, ``a_command_when_quiet`` fired first
+     - ``a_pivot_holds_in_flight``, fires with ``a_command_when_quiet``
    * - A16
      - ``ayb_solver_ctrl.v``
      - ``ctl_drain <= ctl_drain - 5'd1;``
@@ -2348,24 +2356,24 @@ A09 to A12 its read-side ones. A13 to A22 are for the assertions added with
 these rows. A16 is the fault of M03 in the mutant table, which the solver unit
 test already kills, and here it must fire ``a_command_when_quiet``.
 
-A15 does not show ``a_pivot_holds_in_flight``. Its sweep drain of four cycles
-moves the pivot while results of the last sweep are in flight, but the control
-moves the pivot only with a sweep start, so ``a_command_when_quiet`` fails in
-the same cycle and the simulation stops at that first failure. In simulation the
-pivot hold follows from the command rules, because a sequencer's ``seq_done`` is
-low while it issues. A20 shows the assertion alone. It changes the pivot index
-at the sequencers' input for one cycle, when the pivot scaling starts in the
-middle of a sweep, while the control and the column buffers keep the true
-index. A15 stays in the table as it is, so ``make mutants-checkers`` fails on it
-(see *Known issues*).
+A15 shortens both drains of the control to four cycles, because ``DRAIN`` sets
+the sweep drain and the T = Z g drain. The control then starts the next sweep
+and moves the pivot while results of the last sweep are still in flight. The
+control moves the pivot only with a sweep start, so ``a_command_when_quiet``
+fails in the same cycle as ``a_pivot_holds_in_flight``, which fails in all eight
+sequencers. In simulation the pivot hold follows from the command rules, because
+a sequencer's ``seq_done`` is low while it issues. A20 shows the assertion
+alone. It changes the pivot index at the sequencers' input for one cycle, when
+the pivot scaling starts in the middle of a sweep, while the control and the
+column buffers keep the true index.
 
-We ran the rows with the runner behind ``make mutants-checkers`` in four
-batches: A01 to A10, A11 to A19, A20, and A21 with A22. The first was stopped
-after A10 to make room for a top-level build, and the rows from A20 on were
-added after the second. 21 of the 22 rows fire their assertion. The baseline of
-each batch (``make test-solver`` on the unchanged RTL) passed with 193 and 280
-checks. The later batches ran with the checkers as committed, the first before
-the lane timing assertions and the command rule of the quiet count were added.
+We ran all 22 rows in one ``make mutants-checkers`` run, with the checkers and
+the runner as committed. The baseline (``make test-solver`` on the unchanged
+RTL) passed with 193 and 280 checks, and all 22 rows fire their assertion in
+the first failing cycle. A15 is the only row in which another assertion fails
+in that cycle. A row took 41 to 130 s. A16 and A17 ended below the limit, with
+17 and 18 assertion failures and failed solver checks, and every other row
+stopped at 500 failures.
 ``make test-top TB_TESTS=adapt_sinr1:1`` passed with 9,534 checks and no
 assertion, and so did ``adapt_abort``, ``adapt_reset``, ``reset_solve``,
 ``abort_engine``, ``adapt_kseq`` and ``adapt_dead`` on seed 1. The other
