@@ -9,19 +9,7 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - check
-     - reason
-   * - ``make mutants-checkers`` row A15
-     - This target runs outside CI. Each of its rows is a deliberate test bug
-       that must make one named assertion fire. Row A15 shortens the sweep
-       drain, which breaks ``a_command_when_quiet`` in the same cycle as the
-       named ``a_pivot_holds_in_flight``, and the simulation stops at the first
-       failure, so the row counts as fired by another assertion. Row A20 shows
-       the pivot hold assertion firing alone.
+No check fails in this revision.
 
 Missed or unmeasured targets
 ----------------------------

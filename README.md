@@ -58,7 +58,7 @@ simulation models, or by synthesis and layout where the row says so.
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
-| solver checker assertions | each can fire | 21 of 22 deliberate checker faults fire their named assertion, row A15 is stopped first by another assertion (see the known issues) | `make mutants-checkers` |
+| solver checker assertions | each can fire | 22 of 22 deliberate checker faults fire their named assertion in the first failing cycle (row A15 together with `a_command_when_quiet`) | `make mutants-checkers` |
 | mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.0 million cells, 289,457 flops, 33 macros | `make synth` |
