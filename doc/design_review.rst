@@ -245,8 +245,11 @@ Three cases failed. Their fixes are open and no test covers them yet.
        low meets the same question. The same holds for any abort taken in c + 1
        to c + 402 and a restart before c + 403.
      - low
-     - open
-     - none yet
+     - The specification now states the rule of the design. An abort ends the
+       read-out, so a RUN or SINGLE write taken after it starts a window at the
+       first valid beat in the cycle of the write or later, with no WINDOW_LATE
+       (*Windows and snapshots*, *Abort* and a row of *Requests that meet*)
+     - probe outside the test suite; no test
    * - V2
      - D2. Both beams are adaptive at the window end in cycle c. ADAPTIVE of beam
        0 is cleared in c + 2, so beam 0 takes part and leaves in c + 3 with

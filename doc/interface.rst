@@ -321,6 +321,11 @@ itself.
   before cycle c + 403 is not late. With the documented interval range this
   occurs only when RUN is set while a single window or its read-out is in flight,
   by a write taken in cycles s + 1 to c + 402.
+* An abort ends the read-out, so the rule above no longer holds after one. A RUN
+  or SINGLE write taken after an abort in cycles c + 1 to c + 402 starts a window
+  at the first valid beat on the ports in the cycle of the write or later, with
+  no WINDOW_LATE. For example, an abort taken in c + 1 and RUN taken in c + 4
+  start the window at the beat in c + 4.
 * The window-end beat is the one carrying the 256th snapshot. The counter index of
   its lane 0 is recorded in WIN_END and WINDOW_END is set. With the window-end
   beat on the lane ports in cycle c, a WIN_END_LO read taken in cycle c + 2 or
@@ -346,8 +351,8 @@ part of the adaptation time.
 The estimator hands the sums over at a fixed cycle inside that figure. Its last
 write-back is in cycle c + 141 or earlier, and the read-out of the sums to the
 solver runs in cycles c + 142 to c + 403, whatever the data and the valid gaps,
-unless an abort stops it. The next window starts no earlier than the last of
-these cycles (see the list above).
+unless an abort stops it. Without an abort the next window starts no earlier
+than the last of these cycles (see the list above).
 
 Beam configuration
 ~~~~~~~~~~~~~~~~~~
@@ -603,7 +608,9 @@ next solve rewrites them. ABORT_DONE is set when the
 engine is idle. A commit that was waiting then takes effect, whatever the value
 of RUN. After an abort no
 window starts until RUN is set again from 0, or SINGLE is written with RUN low.
-RUN keeps its written value.
+RUN keeps its written value. Such a restart is not deferred behind the window or
+read-out that the abort stopped. It starts a window at once and sets no
+WINDOW_LATE (see *Windows and snapshots*).
 
 APB access
 ----------
@@ -1189,10 +1196,15 @@ Requests that meet
        configuration
      - no wait state added, the engine reads only the committed copy
    * - RUN set while a single window or its read-out is in flight (window-end
-       beat in cycle c)
+       beat in cycle c), with no abort taken since
      - the first window of the run starts at the first valid beat on the ports
        in cycle c + 403 or later, with WINDOW_LATE if a valid beat was passed
        over. A RUN write taken in c + 403 or later starts at once
+   * - RUN set or SINGLE written after an abort taken in cycles c + 1 to c + 402
+       (window-end beat in cycle c)
+     - the window starts at the first valid beat on the ports in the cycle of
+       the write or later, with no WINDOW_LATE, because the abort ended the
+       read-out
    * - WIN_END_LO read next to a window end (window-end beat in cycle c)
      - a read taken in c + 1 or earlier returns the previous index, one taken
        in c + 2 or later the new one
