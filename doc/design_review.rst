@@ -273,8 +273,12 @@ Three cases failed. Their fixes are open and no test covers them yet.
        notes (one writer per entry) fails on one of the two. No result at the
        ports changes.
      - low
-     - open
-     - none yet
+     - The notes now state the one writer of each phase. In the load, entry d
+       of column 0 is written by the loader through its port for the lane that
+       keeps distance d, and in the sweeps by that lane's results
+     - ``a_column_load_owned`` and ``a_column_result_owned`` in every solve of
+       ``test-top`` and ``test-solver``, and a probe outside the test suite
+       that counted 63 load writes per solve, one for each entry 1 to 63
 
 Cases worked through that found no fault:
 

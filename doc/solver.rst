@@ -397,10 +397,15 @@ eight entries with a 3-bit local index.
 * zq[c] is written by lane c.
 * The column values a are kept relative to their pivot. Entry d of a holds row
   (j + d) mod 64 of column j, and entry 0 (the pivot row) is not stored. The pair
-  of row j + d with index j has distance d or 64 - d, so entry d is written only
-  by the lane that keeps that distance, in the sweeps and in the load of column
-  0 alike. A reader subtracts the column's pivot index from the row. Entry 0
+  of row j + d with index j has distance d or 64 - d, so in the sweeps entry d
+  is written only by the results of the lane that keeps that distance (d = 5 by
+  lane 4). A reader subtracts the column's pivot index from the row. Entry 0
   reads as zero, and the schedule never reads it.
+* Column 0 of a is written by the loader during the read-out, not by the lanes.
+  The loader has one port for each lane, carrying the converted pair that the
+  lane stores, and entry d takes only the port of the lane that keeps its
+  distance. The 63 load writes end before the first sweep, so an entry never has
+  a loader write and a lane result in one cycle.
 
 Some writes reach entries that no lane owns, and each has its own path:
 
@@ -408,7 +413,7 @@ Some writes reach entries that no lane owns, and each has its own path:
   one lane writes it in a cycle, so the lanes' results are ORed into one
   pivot-row word with its column index.
 * Q[j] from the pivot unit replaces D[j] through its own port, and the loader
-  writes D, Z and column 0 of a through ports of its own.
+  writes D and Z through ports of its own.
 * In the back substitution the update of T[p] at step i comes from the lane that
   keeps distance i - p, so every lane can write every row of T. Each row takes
   one word from a one-hot choice of the eight lanes and the port of the
