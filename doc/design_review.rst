@@ -218,7 +218,9 @@ correction, the sections that state the changed mechanism: *Clock and reset*,
 tables of the interface specification, the pipeline, host ports and adaptation
 budget of the design notes, and *Control*, *Schedule* and *Column buffers* of
 *Weight solver*. The RTL and the testbench were not read, and nothing was run.
-Three cases failed. Their fixes are open and no test covers them yet.
+Three cases failed. Each was settled afterwards by reading the RTL and running a
+probe outside the test suite, and the specification or the solver notes now
+state the rule that the design follows.
 
 .. list-table::
    :header-rows: 1
@@ -262,8 +264,12 @@ Three cases failed. Their fixes are open and no test covers them yet.
        pivot fault of beam 0 alone instead, BEAM0_FAULT and cause 2 are likewise
        given neither for nor against a beam that has left.
      - low
-     - open
-     - none yet
+     - The specification now names two sets. The beams taking part set the
+       schedule, the writes and SOLVE_CYCLES. The beams reported are those
+       still taking part when the status is taken, and only they get a cause
+       or BEAMb_FAULT, so beam 0 here reads cause 0 with either fault (*Solve
+       and result*, *Faults and fallback*)
+     - probe outside the test suite; no test
    * - V3
      - D4. The column values of column 0 are loaded from the read-out. *Column
        buffers* in *Weight solver* says that entry d (for example d = 5, kept by

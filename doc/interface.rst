@@ -451,7 +451,7 @@ Solve and result
 
 For each window the engine converts R to floating point, adds the loading
 rho (trace(R) / 64) to the diagonal, with rho = LOADING / 2^24, factors
-R = L L^H once, and for each participating beam solves
+R = L L^H once, and for each beam taking part solves
 
   w = R^-1 C (C^H R^-1 C)^-1 f
 
@@ -492,16 +492,34 @@ last beam with writes still to come leaves the solve after its last shadow write
 so far, the solve ends in the cycle of that clear of ADAPTIVE instead. This
 occurs only when beam 1 leaves between the last write of beam 0 and its own
 first write. SOLVE_DONE is set at the end of every solve, also when no beam took
-part or every result was discarded. The cause field of a beam that did not take
-part reads 0. For ENGINE_CTRL.SINGLE the solve is in flight up to the cycle
-before it ends, so a SINGLE taken in the cycle in which it ends, or later, starts
-a window.
+part or every result was discarded. For ENGINE_CTRL.SINGLE the solve is in flight
+up to the cycle before it ends, so a SINGLE taken in the cycle in which it ends,
+or later, starts a window.
 
 SOLVE_STATUS and SOLVE_CYCLES read the values of a solve from the cycle after
 its write phase ends, and INT_STATUS.SOLVE_DONE, SOLVE_FAULT and BEAMb_FAULT
 read set from the cycle after that. An abort taken in a cycle t from the end of
 the solve up to the cycle before its write phase ends brings them forward, to
 cycle t + 2 for the two registers and t + 3 for the status bits.
+
+Two sets of beams are named in this section. They differ only when a beam leaves:
+
+* The beams taking part are those adaptive at the window end (see the settings
+  above). They set the schedule, the shadow writes and SOLVE_CYCLES, and a beam
+  that leaves stops its writes from the cycle after the clear.
+* The beams reported are those still taking part in the cycle in which the
+  status is taken. That is the cycle in which the write phase ends, or cycle
+  t + 1 for an abort taken in t that brings the status forward.
+
+Only a reported beam has a non-zero cause field or sets BEAMb_FAULT. A beam whose
+ADAPTIVE is cleared after the window end and before the cycle in which the
+status is taken reads cause 0 and sets no BEAMb_FAULT, even when part or all of
+its result, a quiescent fallback included, was written and swapped. A clear taken
+in that cycle or later leaves its cause as it was. For example, with both beams
+taking part the write phase ends in c + 13,234, so a clear of beam 0 taken in
+c + 13,233 gives cause 0 and one taken in c + 13,234 keeps cause 2 of a Gram
+fault. SHARED_FAULT, NONFINITE, the failing pivot and SOLVE_FAULT describe the
+shared factorization and do not depend on either set.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
 the ports to the cycle of the last shadow write of that solve. With no shadow
@@ -572,17 +590,18 @@ Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
 
 * A pivot of the shared factorization that is not positive, or any non-finite
-  value in it, is a shared fault. Every participating beam gets its committed
+  value in it, is a shared fault. Every beam taking part gets its committed
   quiescent set (weights, Eq, SH, TTD) written to its shadow in place of a
-  solution, and the swap goes ahead as scheduled. SOLVE_STATUS gives the failing
-  pivot index, INT_STATUS.SOLVE_FAULT is set. The cause field of every
-  participating beam reads 1 and BEAMb_FAULT stays clear. NONFINITE is set when a
+  solution, up to the cycle in which it leaves, and the swap goes ahead as
+  scheduled. SOLVE_STATUS gives the failing pivot index, INT_STATUS.SOLVE_FAULT
+  is set. The cause field of every reported beam (see *Solve and result*) reads
+  1 and BEAMb_FAULT stays clear. NONFINITE is set when a
   value of the shared factorization is not finite, which includes the reciprocal
   of a zero pivot.
 * A fault in beam b's own constraint solve, back substitution or normalization
   (a Gram pivot that is not positive, a non-finite value, or an exponent outside
-  -32..31 or SH - E outside 0..47) falls back for beam b alone and sets
-  BEAMb_FAULT with its cause.
+  -32..31 or SH - E outside 0..47) falls back for beam b alone. If beam b is
+  reported, BEAMb_FAULT is set with its cause.
 * A dead element with zero loading gives an exactly zero pivot and so falls back
   deterministically.
 

@@ -146,7 +146,7 @@ holds Z_b^H D^-1 Z_b, the Gram matrix of beam b.
 Constraint solve
 ----------------
 
-Each participating beam solves G_b g = F_b with the same square-root-free method
+Each beam taking part solves G_b g = F_b with the same square-root-free method
 on a 4 x 4 matrix H. We drop the index b. The lower triangle of H is built from G
 with the padding for K < 4:
 
@@ -175,7 +175,7 @@ diagonal (after their own updates in earlier steps, never scaled).
 Weights
 -------
 
-For each participating beam b:
+For each beam b taking part:
 
 1. T[p] = CMS(CMS(CMS(CMS(0, B[p][4b], -g[0]), B[p][4b + 1], -g[1]),
    B[p][4b + 2], -g[2]), B[p][4b + 3], -g[3]) for every p, that is T = Z_b g
@@ -236,7 +236,7 @@ Outcomes:
   shared operation. SOLVE_STATUS.SHARED_FAULT is set, the pivot field holds the
   smallest j whose pivot was not good (0 if every pivot was good), NONFINITE is
   set if a shared result was non-finite, and INT_STATUS.SOLVE_FAULT fires. Every
-  participating beam falls back with cause 1. The BEAMb_FAULT bits stay clear,
+  beam taking part falls back with cause 1. The BEAMb_FAULT bits stay clear,
   because no beam faulted on its own.
 * Beam fault: for a beam without a shared fault, the cause is 2 if a Gram pivot
   was not good, otherwise 3 if a result of that beam was non-finite, otherwise 4
@@ -293,6 +293,11 @@ Participation, abort and status
   SOLVE_DONE.
 * SOLVE_STATUS is updated when the last result of a solve is written, together
   with SOLVE_CYCLES and SOLVE_DONE.
+* The cause fields and the BEAMb_FAULT bits are computed from the participation
+  in the cycle in which the status is taken, the registered ADAPTIVE bit
+  included. A beam that left before that cycle therefore reads cause 0 and sets
+  no BEAMb_FAULT, even if its fallback was written and swapped, while the fallback
+  itself was decided when the back substitution ended.
 * ENGINE_STATUS.SOLVE is high from the window-end pulse to the cycle before the
   last bank write, and SINGLE is taken again from that write on.
   ENGINE_STATUS.WRITE is high while the solver writes shadows.
