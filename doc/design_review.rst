@@ -218,7 +218,9 @@ correction, the sections that state the changed mechanism: *Clock and reset*,
 tables of the interface specification, the pipeline, host ports and adaptation
 budget of the design notes, and *Control*, *Schedule* and *Column buffers* of
 *Weight solver*. The RTL and the testbench were not read, and nothing was run.
-Three cases failed. Their fixes are open and no test covers them yet.
+Three cases failed. Each was settled afterwards by reading the RTL and running a
+probe outside the test suite, and the specification or the solver notes now
+state the rule that the design follows.
 
 .. list-table::
    :header-rows: 1
@@ -245,8 +247,11 @@ Three cases failed. Their fixes are open and no test covers them yet.
        low meets the same question. The same holds for any abort taken in c + 1
        to c + 402 and a restart before c + 403.
      - low
-     - open
-     - none yet
+     - The specification now states the rule of the design. An abort ends the
+       read-out, so a RUN or SINGLE write taken after it starts a window at the
+       first valid beat in the cycle of the write or later, with no WINDOW_LATE
+       (*Windows and snapshots*, *Abort* and a row of *Requests that meet*)
+     - probe outside the test suite; no test
    * - V2
      - D2. Both beams are adaptive at the window end in cycle c. ADAPTIVE of beam
        0 is cleared in c + 2, so beam 0 takes part and leaves in c + 3 with
@@ -259,8 +264,12 @@ Three cases failed. Their fixes are open and no test covers them yet.
        pivot fault of beam 0 alone instead, BEAM0_FAULT and cause 2 are likewise
        given neither for nor against a beam that has left.
      - low
-     - open
-     - none yet
+     - The specification now names two sets. The beams taking part set the
+       schedule, the writes and SOLVE_CYCLES. The beams reported are those
+       still taking part when the status is taken, and only they get a cause
+       or BEAMb_FAULT, so beam 0 here reads cause 0 with either fault (*Solve
+       and result*, *Faults and fallback*)
+     - probe outside the test suite; no test
    * - V3
      - D4. The column values of column 0 are loaded from the read-out. *Column
        buffers* in *Weight solver* says that entry d (for example d = 5, kept by
@@ -270,8 +279,12 @@ Three cases failed. Their fixes are open and no test covers them yet.
        notes (one writer per entry) fails on one of the two. No result at the
        ports changes.
      - low
-     - open
-     - none yet
+     - The notes now state the one writer of each phase. In the load, entry d
+       of column 0 is written by the loader through its port for the lane that
+       keeps distance d, and in the sweeps by that lane's results
+     - ``a_column_load_owned`` and ``a_column_result_owned`` in every solve of
+       ``test-top`` and ``test-solver``, and a probe outside the test suite
+       that counted 63 load writes per solve, one for each entry 1 to 63
 
 Cases worked through that found no fault:
 
