@@ -224,6 +224,13 @@ Weaknesses
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).
+* A beam that clears ADAPTIVE after its last shadow write of a solve, but before
+  the write phase ends, can have its quiescent fallback live after its swap while
+  SOLVE_STATUS gives it cause 0 and BEAMb_FAULT stays clear, because the solver
+  control takes the reported beams in the cycle in which the status is taken
+  and the fallback was decided earlier. The interface specification states this
+  (*Solve and result*). Software that clears ADAPTIVE in those cycles must read
+  the live bank to know which weights it holds.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
