@@ -307,18 +307,32 @@ beats (``AYB_SNAP_PERIOD``). The first snapshot of a window is the start beat
 itself.
 
 * Setting ENGINE_CTRL.RUN starts a window at the first valid beat on the ports in
-  the cycle of the write or later. Further windows start every WINDOW_INTERVAL
+  the cycle of the write or later. Further windows start every WIN_INTERVAL
   snapshot periods (270 to 1023, reset value 563), counted from the previous start
   beat in valid beats.
 * Writing ENGINE_CTRL.SINGLE while RUN is low starts one window in the same way.
   It is ignored while RUN is high or a window or solve is in flight, and in a
   write that sets ABORT or writes RUN.
-* A window cannot start before the read-out of the previous one has finished. If
-  that would happen, the start moves to the first valid beat after the read-out
-  and INT_STATUS.WINDOW_LATE is set. With the documented interval range this occurs
-  only when RUN is set while the read-out of a single window is in progress.
+* No window starts while another window or its read-out is in flight. With the
+  start beat of a window on the lane ports in cycle s and its window-end beat in
+  cycle c, a start that would take a valid beat on the ports in cycles s + 1 to
+  c + 402 takes the first valid beat on the ports in cycle c + 403 or later
+  instead, and INT_STATUS.WINDOW_LATE is set. A start that meets no valid beat
+  before cycle c + 403 is not late. With the documented interval range this
+  occurs only when RUN is set while a single window or its read-out is in flight,
+  by a write taken in cycles s + 1 to c + 402.
+* An abort ends the read-out, so the rule above no longer holds after one. A RUN
+  or SINGLE write taken after an abort in cycles c + 1 to c + 402 starts a window
+  at the first valid beat on the ports in the cycle of the write or later, with
+  no WINDOW_LATE. For example, an abort taken in c + 1 and RUN taken in c + 4
+  start the window at the beat in c + 4.
 * The window-end beat is the one carrying the 256th snapshot. The counter index of
-  its lane 0 is recorded in WIN_END and WINDOW_END is set.
+  its lane 0 is recorded in WIN_END and WINDOW_END is set. With the window-end
+  beat on the lane ports in cycle c, a WIN_END_LO read taken in cycle c + 2 or
+  later returns the new index and one taken in c + 1 or earlier the previous
+  one. WIN_END therefore changes one cycle before WINDOW_END reads set (c + 3).
+  A WIN_END_HI read returns bits [47:32] of the index that the last WIN_END_LO
+  read returned, so a pair of reads gives one index even across a window end.
 
 The covariance of a window is R = sum over its snapshots of z z^H. Its 2,080
 unique entries R[i][j], j = i + s mod 64 for s = 0..31 and every i, and
@@ -329,11 +343,16 @@ previous sums, so no state of a window reaches the next.
 The sums of a window are complete at most 144 cycles after its window-end beat.
 If that beat is on the lane ports in cycle c, the write-back of the last
 accumulator row for the window's final snapshot pair is in cycle c + 144 or
-earlier, and the read-out to the solver can start in the cycle after it. The
-figure covers the six cycles until the last snapshot reaches the estimator and
-the 64 reads and 64 write-backs of the pair on the one-port accumulator RAM, each
-write-back at least three cycles after its read. It is part of the adaptation
-time.
+earlier. The figure covers the six cycles until the last snapshot reaches the
+estimator and the 64 reads and 64 write-backs of the pair on the one-port
+accumulator RAM, each write-back at least three cycles after its read. It is
+part of the adaptation time.
+
+The estimator hands the sums over at a fixed cycle inside that figure. Its last
+write-back is in cycle c + 141 or earlier, and the read-out of the sums to the
+solver runs in cycles c + 142 to c + 403, whatever the data and the valid gaps,
+unless an abort stops it. Without an abort the next window starts no earlier
+than the last of these cycles (see the list above).
 
 Beam configuration
 ~~~~~~~~~~~~~~~~~~
@@ -361,10 +380,15 @@ committed (used by the engine).
      - 64 weights {Q, I} and exponent Eq, in the weight bank format
 
 A write of 1 to CFG_COMMIT.COMMIT requests a commit. It is refused with PSLVERR if
-the pending TTD values are not all equal or a commit of that beam is already
-waiting. An accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the
-commit takes effect, any write to that beam's pending configuration is refused with
-PSLVERR, so the committed set is exactly the one that stood at the request.
+the pending TTD values are not all equal or the beam's COMMIT_BUSY is set. This
+holds while an earlier commit of the beam waits and while its copy runs, up to
+the cycle in which it takes effect. A refused commit has no effect, and the
+earlier commit keeps its copy start and the cycle in which it takes effect. An
+accepted commit sets BEAM_STATUS.COMMIT_BUSY. From then until the commit takes
+effect, any write with a non-zero PSTRB to that beam's pending configuration is
+refused with PSLVERR (see *APB access* for PSTRB = 0000), so the committed set is exactly the one that stood at the request. CFG_COMMIT is
+not part of the pending configuration, and a write of 0 to COMMIT is accepted
+with no effect, also while COMMIT_BUSY is set.
 
 Every solve has a configuration point, after which its constraint load starts.
 It is the cycle of its window's start beat, or the cycle in which the previous
@@ -393,7 +417,9 @@ the copy starts in cycle k, the commit takes effect in cycle k + 256.
 COMMIT_BUSY reads 1 from the cycle after the request up to cycle k + 256 and 0
 from cycle k + 257, and INT_STATUS.BEAMb_COMMIT reads set from k + 258. The
 pending copy then equals the committed one, so a later partial update changes
-only the fields it writes. The copy starts as follows:
+only the fields it writes. A commit request or pending-configuration write of
+the beam taken in cycle k + 256 is still refused, and one taken in k + 257 is
+accepted. The copy starts as follows:
 
 .. list-table::
    :header-rows: 1
@@ -425,7 +451,7 @@ Solve and result
 
 For each window the engine converts R to floating point, adds the loading
 rho (trace(R) / 64) to the diagonal, with rho = LOADING / 2^24, factors
-R = L L^H once, and for each participating beam solves
+R = L L^H once, and for each beam taking part solves
 
   w = R^-1 C (C^H R^-1 C)^-1 f
 
@@ -466,16 +492,34 @@ last beam with writes still to come leaves the solve after its last shadow write
 so far, the solve ends in the cycle of that clear of ADAPTIVE instead. This
 occurs only when beam 1 leaves between the last write of beam 0 and its own
 first write. SOLVE_DONE is set at the end of every solve, also when no beam took
-part or every result was discarded. The cause field of a beam that did not take
-part reads 0. For ENGINE_CTRL.SINGLE the solve is in flight up to the cycle
-before it ends, so a SINGLE taken in the cycle in which it ends, or later, starts
-a window.
+part or every result was discarded. For ENGINE_CTRL.SINGLE the solve is in flight
+up to the cycle before it ends, so a SINGLE taken in the cycle in which it ends,
+or later, starts a window.
 
 SOLVE_STATUS and SOLVE_CYCLES read the values of a solve from the cycle after
 its write phase ends, and INT_STATUS.SOLVE_DONE, SOLVE_FAULT and BEAMb_FAULT
 read set from the cycle after that. An abort taken in a cycle t from the end of
 the solve up to the cycle before its write phase ends brings them forward, to
 cycle t + 2 for the two registers and t + 3 for the status bits.
+
+Two sets of beams are named in this section. They differ only when a beam leaves:
+
+* The beams taking part are those adaptive at the window end (see the settings
+  above). They set the schedule, the shadow writes and SOLVE_CYCLES, and a beam
+  that leaves stops its writes from the cycle after the clear.
+* The beams reported are those still taking part in the cycle in which the
+  status is taken. That is the cycle in which the write phase ends, or cycle
+  t + 1 for an abort taken in t that brings the status forward.
+
+Only a reported beam has a non-zero cause field or sets BEAMb_FAULT. A beam whose
+ADAPTIVE is cleared after the window end and before the cycle in which the
+status is taken reads cause 0 and sets no BEAMb_FAULT, even when part or all of
+its result, a quiescent fallback included, was written and swapped. A clear taken
+in that cycle or later leaves its cause as it was. For example, with both beams
+taking part the write phase ends in c + 13,234, so a clear of beam 0 taken in
+c + 13,233 gives cause 0 and one taken in c + 13,234 keeps cause 2 of a Gram
+fault. SHARED_FAULT, NONFINITE, the failing pivot and SOLVE_FAULT describe the
+shared factorization and do not depend on either set.
 
 SOLVE_CYCLES reports the clocks from the cycle in which the window-end beat was on
 the ports to the cycle of the last shadow write of that solve. With no shadow
@@ -546,17 +590,18 @@ Faults and fallback
 ~~~~~~~~~~~~~~~~~~~
 
 * A pivot of the shared factorization that is not positive, or any non-finite
-  value in it, is a shared fault. Every participating beam gets its committed
+  value in it, is a shared fault. Every beam taking part gets its committed
   quiescent set (weights, Eq, SH, TTD) written to its shadow in place of a
-  solution, and the swap goes ahead as scheduled. SOLVE_STATUS gives the failing
-  pivot index, INT_STATUS.SOLVE_FAULT is set. The cause field of every
-  participating beam reads 1 and BEAMb_FAULT stays clear. NONFINITE is set when a
+  solution, up to the cycle in which it leaves, and the swap goes ahead as
+  scheduled. SOLVE_STATUS gives the failing pivot index, INT_STATUS.SOLVE_FAULT
+  is set. The cause field of every reported beam (see *Solve and result*) reads
+  1 and BEAMb_FAULT stays clear. NONFINITE is set when a
   value of the shared factorization is not finite, which includes the reciprocal
   of a zero pivot.
 * A fault in beam b's own constraint solve, back substitution or normalization
   (a Gram pivot that is not positive, a non-finite value, or an exponent outside
-  -32..31 or SH - E outside 0..47) falls back for beam b alone and sets
-  BEAMb_FAULT with its cause.
+  -32..31 or SH - E outside 0..47) falls back for beam b alone. If beam b is
+  reported, BEAMb_FAULT is set with its cause.
 * A dead element with zero loading gives an exactly zero pivot and so falls back
   deterministically.
 
@@ -565,7 +610,11 @@ Abort
 
 Writing ENGINE_CTRL.ABORT, or clearing RUN, stops the current window and any solve
 within 8 cycles and discards their results and any pending automatic swaps. The
-live banks are not touched. A solve that has ended (see *Solve and result*) in
+live banks are not touched. A window-end beat on the lane ports in the cycle of
+the abort or later ends no window, so WIN_END keeps its value and WINDOW_END is
+not set. One on the ports in the cycle before the abort ends its window as usual
+(WIN_END and WINDOW_END), and the abort then discards the solve of that window,
+which sets no SOLVE_DONE. A solve that has ended (see *Solve and result*) in
 the cycle of the abort or earlier is not discarded. SOLVE_STATUS, SOLVE_CYCLES
 and SOLVE_DONE take its values as usual, and only an automatic swap whose swap
 sample's beat is on the lane ports in the cycle of the abort or later is
@@ -578,7 +627,9 @@ next solve rewrites them. ABORT_DONE is set when the
 engine is idle. A commit that was waiting then takes effect, whatever the value
 of RUN. After an abort no
 window starts until RUN is set again from 0, or SINGLE is written with RUN low.
-RUN keeps its written value.
+RUN keeps its written value. Such a restart is not deferred behind the window or
+read-out that the abort stopped. It starts a window at once and sets no
+WINDOW_LATE (see *Windows and snapshots*).
 
 APB access
 ----------
@@ -604,8 +655,8 @@ write or of a request means its cycle t.
      - taken in (t)
      - wait states
    * - every refused access (unmapped address, read-only register, PPROT[0] low,
-       bad PSTRB, shadow not owned, refused commit or arm, pending write while
-       COMMIT_BUSY, out-of-range value), whatever its address
+       bad PSTRB, shadow not owned, refused commit or arm, pending write with a
+       non-zero PSTRB while COMMIT_BUSY, out-of-range value), whatever its address
      - first access cycle
      - 1
    * - read of a register of the global block other than COUNTER_LO and
@@ -628,8 +679,9 @@ write or of a request means its cycle t.
      - first access cycle that is not in the clear of the constraint RAMs
      - 1 to 257
    * - read of CFG_QW or CFG_C
-     - first access cycle in which the beam's constraint RAM is free
-     - 2 to 515
+     - first access cycle that is neither in the clear nor in a commit copy of
+       the beam
+     - 2 to 511
 
 * A write with PSTRB = 0000 is timed as a write, whether it is accepted or
   refused.
@@ -643,14 +695,23 @@ write or of a request means its cycle t.
   and then takes up to 13, only when the host armed the second swap in the cycle
   in which the first was decided. A third swap cannot follow, because it would
   need an arm while the write is held.
-* The constraint RAMs are cleared in the first 256 cycles out of reset (both
-  beams), and a beam's RAM is busy with its commit copy from the cycle after the
-  commit is taken (or from the cycle the waiting commit starts) until the cycle
-  in which the commit takes effect, 257 cycles. An accepted write to CFG_QW or
-  CFG_C waits only for the clear, because a copy always runs under COMMIT_BUSY,
-  which refuses it. A read waits for both, so a read that starts in the clear
-  can also wait for a commit copy that starts at its end. The engine's own
-  reads of the committed copy never delay the host.
+* The constraint RAMs of both beams are cleared in cycles r to r + 255, with r
+  the first cycle out of reset. The RAM of beam b is busy with a commit copy in
+  cycles k to k + 256 of every commit of beam b, with k the cycle in which the
+  copy starts (see *Beam configuration*). An accepted write to CFG_QW or CFG_C
+  waits only for the clear, because a copy always runs under COMMIT_BUSY, which
+  refuses it. A read waits for both. Nothing else delays these accesses. The
+  engine reads only the committed copy, so its own reads never delay the host,
+  and a copy of one beam does not delay an access to the other.
+* Once the clear has ended, a read waits for one copy at most, because a beam
+  has one commit in flight at a time and no new one can be requested while the
+  read is held. A read whose first access cycle is k completes in k + 259, with
+  259 wait states.
+  Only a read that starts in the clear can wait for the clear and then for the
+  copy of a commit accepted in it, which starts in cycle r + 256. That read is
+  taken in r + 513 and completes in r + 515. The commit is taken in cycle r + 1
+  at the earliest, so the first access cycle of the read is r + 4 or later and
+  it has 511 wait states at most.
 * PREADY is high for exactly one cycle per access, its completing cycle. PRDATA
   and PSLVERR are zero in every other cycle. PRDATA is zero for a write and for a
   refused read. The next transfer starts with its setup phase as APB4 requires.
@@ -674,11 +735,10 @@ write or of a request means its cycle t.
   that the host does not own, or PPROT[0] low. A pending-configuration write
   with PSTRB = 0000 while COMMIT_BUSY is accepted and changes nothing.
 * The limits of WIN_INTERVAL, SWAP_OFFSET and CFG_K apply to the field value that
-  the write would leave after byte merging. Bits outside the field are ignored. A write to a read-only register or an unmapped address is
-  refused whatever its PSTRB.
+  the write would leave after byte merging. Bits outside the field are ignored.
 * PSLVERR is returned, and the access has no effect, for an unmapped address, a
   write to a read-only register, a refused ownership, a refused commit or arm, a
-  pending-configuration write while COMMIT_BUSY, and every out-of-range value
+  pending-configuration write with a non-zero PSTRB while COMMIT_BUSY, and every out-of-range value
   listed with the registers. A refused read returns zero.
 
 Registers
@@ -792,6 +852,32 @@ Global block
 
 Beam fault causes: 0 none, 1 shared fault, 2 Gram pivot, 3 non-finite value,
 4 exponent or shift out of range.
+
+The fields of ENGINE_STATUS read 1 in the cycles below, counted in the cycles in
+which the reads are taken. The start beat of a window is on the lane ports in
+cycle s and its window-end beat in cycle c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - reads 1
+   * - WINDOW
+     - from cycle s + 2 up to cycle c + 141
+   * - READOUT
+     - in the cycles of the read-out (see *Windows and snapshots*)
+   * - SOLVE
+     - from cycle c + 3 up to the cycle before the solve ends (see *Solve and
+       result*)
+   * - WRITE
+     - from the first cycle of the write phase up to the last cycle of beam 1's
+       slot, two cycles before the phase ends (see *Solve and result*), also
+       when no beam takes part
+
+Several fields can read 1 in the same cycle, for example WINDOW and SOLVE in
+cycles c + 3 to c + 141. After an abort taken in cycle t every field reads 0
+from cycle t + 2 until the next window starts.
 
 Element block
 ~~~~~~~~~~~~~
@@ -937,9 +1023,6 @@ Beam b (0 or 1) at 0x1000 (b + 1).
      - 0
      - pending constraint entry (i, j) at +0x400 + 0x100 j + 4 i, RAM
 
-Every write to CFG_K, CFG_SCALE, CFG_TTD, CFG_F, CFG_QW and CFG_C is refused while
-the beam's COMMIT_BUSY is set.
-
 The fields of BEAM_STATUS read 1 in the cycles given below, counted in the
 cycles in which the reads are taken. A swap beat is on the lane ports in cycle
 s, and the window-end beat of a solve in cycle c.
@@ -1080,7 +1163,8 @@ Requests that meet
    * - counter preset while an automatic swap is scheduled
      - no effect on the swap, which counts samples from the window end
    * - counter preset in the cycle of a valid beat
-     - the preset wins: the next beat takes the written value
+     - the preset wins: that beat takes the written value X for lane 0, and the
+       next valid beat takes X + 2
    * - swap index on a window's last snapshot
      - the window-end beat uses the old bank (or the new one from the swap sample
        on); the covariance is unsteered, so the window sums do not depend on it
@@ -1115,11 +1199,38 @@ Requests that meet
        c + 142 (LOADING) after the window-end beat in c, and from the next one
        after that
    * - pending-configuration write while COMMIT_BUSY
-     - refused with PSLVERR
+     - refused with PSLVERR, except with PSTRB = 0000, which is accepted and
+       changes nothing
+   * - commit of a beam while an earlier commit of it waits or copies
+       (COMMIT_BUSY), copy starting in cycle k
+     - refused with PSLVERR and no effect, and the earlier commit is unchanged.
+       A request taken in k + 256 is refused and one taken in k + 257 accepted
+   * - write of 0 to CFG_COMMIT while COMMIT_BUSY
+     - accepted, no effect
    * - host access to CFG_C or CFG_QW while the clear after reset or a commit
        copy uses that RAM
      - wait states until the clear or copy ends; order between them is the
        engine's first
+   * - host access to CFG_C or CFG_QW while the engine reads the committed
+       configuration
+     - no wait state added, the engine reads only the committed copy
+   * - RUN set while a single window or its read-out is in flight (window-end
+       beat in cycle c), with no abort taken since
+     - the first window of the run starts at the first valid beat on the ports
+       in cycle c + 403 or later, with WINDOW_LATE if a valid beat was passed
+       over. A RUN write taken in c + 403 or later starts at once
+   * - RUN set or SINGLE written after an abort taken in cycles c + 1 to c + 402
+       (window-end beat in cycle c)
+     - the window starts at the first valid beat on the ports in the cycle of
+       the write or later, with no WINDOW_LATE, because the abort ended the
+       read-out
+   * - WIN_END_LO read next to a window end (window-end beat in cycle c)
+     - a read taken in c + 1 or earlier returns the previous index, one taken
+       in c + 2 or later the new one
+   * - abort next to a window-end beat on the lane ports in cycle c
+     - an abort taken in cycle c or earlier ends no window (WIN_END unchanged, no
+       WINDOW_END), and one taken in c + 1 lets the window end (WIN_END,
+       WINDOW_END) and discards its solve, with no SOLVE_DONE
    * - abort during a bank write
      - the shadow write scheduled in the cycle of the abort is the last one made,
        no swap follows and the live bank stays

@@ -146,7 +146,7 @@ holds Z_b^H D^-1 Z_b, the Gram matrix of beam b.
 Constraint solve
 ----------------
 
-Each participating beam solves G_b g = F_b with the same square-root-free method
+Each beam taking part solves G_b g = F_b with the same square-root-free method
 on a 4 x 4 matrix H. We drop the index b. The lower triangle of H is built from G
 with the padding for K < 4:
 
@@ -175,7 +175,7 @@ diagonal (after their own updates in earlier steps, never scaled).
 Weights
 -------
 
-For each participating beam b:
+For each beam b taking part:
 
 1. T[p] = CMS(CMS(CMS(CMS(0, B[p][4b], -g[0]), B[p][4b + 1], -g[1]),
    B[p][4b + 2], -g[2]), B[p][4b + 3], -g[3]) for every p, that is T = Z_b g
@@ -236,7 +236,7 @@ Outcomes:
   shared operation. SOLVE_STATUS.SHARED_FAULT is set, the pivot field holds the
   smallest j whose pivot was not good (0 if every pivot was good), NONFINITE is
   set if a shared result was non-finite, and INT_STATUS.SOLVE_FAULT fires. Every
-  participating beam falls back with cause 1. The BEAMb_FAULT bits stay clear,
+  beam taking part falls back with cause 1. The BEAMb_FAULT bits stay clear,
   because no beam faulted on its own.
 * Beam fault: for a beam without a shared fault, the cause is 2 if a Gram pivot
   was not good, otherwise 3 if a result of that beam was non-finite, otherwise 4
@@ -293,6 +293,11 @@ Participation, abort and status
   SOLVE_DONE.
 * SOLVE_STATUS is updated when the last result of a solve is written, together
   with SOLVE_CYCLES and SOLVE_DONE.
+* The cause fields and the BEAMb_FAULT bits are computed from the participation
+  in the cycle in which the status is taken, the registered ADAPTIVE bit
+  included. A beam that left before that cycle therefore reads cause 0 and sets
+  no BEAMb_FAULT, even if its fallback was written and swapped, while the fallback
+  itself was decided when the back substitution ended.
 * ENGINE_STATUS.SOLVE is high from the window-end pulse to the cycle before the
   last bank write, and SINGLE is taken again from that write on.
   ENGINE_STATUS.WRITE is high while the solver writes shadows.
@@ -333,8 +338,8 @@ next one starts 15 clocks later, when every result has been written. The back
 substitution runs 64 steps of 32 clocks, both beams in each step.
 
 Phases for a solve with both beams taking part, in clocks after the window-end
-beat, measured in the unit testbench with a ready 128 clocks after the window-end
-pulse:
+beat, measured in the unit testbench (``make test-solver``) with a ready 128
+clocks after the window-end pulse:
 
 .. list-table::
    :header-rows: 1
@@ -397,10 +402,15 @@ eight entries with a 3-bit local index.
 * zq[c] is written by lane c.
 * The column values a are kept relative to their pivot. Entry d of a holds row
   (j + d) mod 64 of column j, and entry 0 (the pivot row) is not stored. The pair
-  of row j + d with index j has distance d or 64 - d, so entry d is written only
-  by the lane that keeps that distance, in the sweeps and in the load of column
-  0 alike. A reader subtracts the column's pivot index from the row. Entry 0
+  of row j + d with index j has distance d or 64 - d, so in the sweeps entry d
+  is written only by the results of the lane that keeps that distance (d = 5 by
+  lane 4). A reader subtracts the column's pivot index from the row. Entry 0
   reads as zero, and the schedule never reads it.
+* Column 0 of a is written by the loader during the read-out, not by the lanes.
+  The loader has one port for each lane, carrying the converted pair that the
+  lane stores, and entry d takes only the port of the lane that keeps its
+  distance. The 63 load writes end before the first sweep, so an entry never has
+  a loader write and a lane result in one cycle.
 
 Some writes reach entries that no lane owns, and each has its own path:
 
@@ -408,7 +418,7 @@ Some writes reach entries that no lane owns, and each has its own path:
   one lane writes it in a cycle, so the lanes' results are ORed into one
   pivot-row word with its column index.
 * Q[j] from the pivot unit replaces D[j] through its own port, and the loader
-  writes D, Z and column 0 of a through ports of its own.
+  writes D and Z through ports of its own.
 * In the back substitution the update of T[p] at step i comes from the lane that
   keeps distance i - p, so every lane can write every row of T. Each row takes
   one word from a one-hot choice of the eight lanes and the port of the
@@ -469,4 +479,5 @@ solve, and random holds on beam 1. The bound checker asserts that no write reach
 a held beam, that rows are read only while the window is ready, that a RAM bank
 has one writer per cycle and is never read at the word being written, that an
 abort stops writes at once, and that every result reaches the column-buffer entry
-of the lane that produced it. The last run gave 193 checks passed and none failed.
+of the lane that produced it. The results of ``make test-solver`` are in
+*Verification plan*, section Solver unit test.
