@@ -182,8 +182,9 @@ cycle that the specification gives for the access:
   constraint RAMs (256 cycles out of reset);
 * a CFG_QW or CFG_C read in the first access cycle after the clear and outside
   the copy of a commit of the beam (257 cycles from the copy start), or, once
-  the engine has run, within the 515 wait states of the specification, because
-  the model does not know when a waiting commit starts.
+  the engine has run, no more than 257 cycles after its first access cycle
+  outside the clear, because the model does not know when a waiting commit
+  starts and a read waits for one copy at most.
 
 The port opens in the second cycle out of reset. For an access whose first
 access cycle is the first cycle out of reset, both models apply these rules from

@@ -15,7 +15,7 @@ SHADOW_BUSY = (2, 8)  # cycles after the swap beat in which SHADOW_BUSY reads hi
 SHADOW_HOLD = 9  # first cycle after the swap beat for a write to the new shadow
 HOLD_FROM = 2  # first cycle after the swap beat in which the shadow is held
 RAM_CLEAR = 256  # cycles out of reset in which the constraint RAMs are cleared
-WAITS_MAX = {"shadow": 13, "ram_write": 257, "ram_read": 515}
+WAITS_MAX = {"shadow": 13, "ram_write": 257, "ram_read": 511}
 COPY_LENGTH = 256  # a commit copy that starts in cycle k takes effect in k + 256
 
 # Cycles from an event to the first read that shows its INT_STATUS bit
@@ -1025,10 +1025,11 @@ class StreamModel:
             taken = max(first, clear_end)
             last = taken
             if beam.commit_cycle is not None:
-                # The copy start of a commit is not modelled once the engine has run.
+                # The copy start of a commit is not modelled once the engine has
+                # run, but a read waits for one copy at most.
                 start = beam.commit_start
                 if start is None:
-                    last = first + WAITS_MAX["ram_read"] - 2
+                    last = taken + COPY_LENGTH + 1
                 elif start <= taken <= start + COPY_LENGTH:
                     taken = last = start + COPY_LENGTH + 1
             return taken, last, "ram_read"
