@@ -2029,9 +2029,10 @@ parameter.
        cycle. Further swaps of each beam, each followed by one read of
        BEAM_STATUS 1, 2, 8 or 9 cycles after the swap beat, or of LIVE_W or
        SHADOW_W 1 or 2 cycles after it. ADAPTIVE set over an armed index of
-       each beam, read in the first cycle of ARM_CANCEL. Idle commits of each beam met by a BEAM_STATUS
-       read, a CFG_K write and an INT_STATUS read one cycle before and in the
-       first cycle of each change, and by a CFG_C read that waits for the copy.
+       each beam, read in the first cycle of ARM_CANCEL. Idle commits of each
+       beam met by a BEAM_STATUS read, a CFG_K write, a second commit and an
+       INT_STATUS read one cycle before and in the first cycle of each change,
+       and by a CFG_C read that waits for the copy.
        Two aborts with the engine idle, each read one cycle before and in the
        first cycle of ABORT_DONE
    * - ``adapt_status_change``
@@ -2068,16 +2069,17 @@ We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
    * - item
      - result
    * - streaming entries of ``TB_TESTS``
-     - all 63 runs pass (798,665 checks, ``int_edges`` and every seed
-       included), with every cover point hit, in 231 s of wall time for
-       simulations and checks on two jobs
+     - all 63 runs pass (798,665 checks, an earlier ``int_edges`` without the
+       second commits and every seed included), with every cover point hit, in
+       231 s of wall time for simulations and checks on two jobs
    * - ``int_edges``
-     - passes with 1,925 checks in 7,954 cycles (1 s of simulation). Every bit
+     - passes with 1,973 checks in 10,240 cycles (2 s of simulation). Every bit
        reads clear in the cycle before the one that *Interrupts* gives and set
        in that cycle, ``irq`` is high in the completing cycle of each read
        taken one cycle early, a clear of LANE_MISMATCH in the cycle before it
        reads set leaves it set and one in that cycle clears it, and COMMIT_BUSY,
-       the CFG_K refusal and BEAMb_COMMIT change in the specified cycles. The
+       the refusal of CFG_K and of a second commit and BEAMb_COMMIT change in
+       the specified cycles. The
        CFG_C read is taken 258 cycles after the commit, in the first cycle
        after the copy. One cycle after a swap beat BEAM_STATUS shows the old
        LIVE with ARMED set and LIVE_W and SHADOW_W the old roles, one cycle
@@ -2096,7 +2098,7 @@ We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
    * - ``adapt_meet_done_beam1``
      - passes with 1,625 checks in 150,498 cycles (20 s)
    * - time of the new tests
-     - 45 s of simulation and 45 s of model checks in all (wall time of each
+     - 46 s of simulation and 45 s of model checks in all (wall time of each
        run alone), 44 s of the checks for the three adaptive tests. A second
        run of the three adaptive simulations at a higher load took 60 s
    * - figures moved by a cycle

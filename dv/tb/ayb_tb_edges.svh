@@ -301,12 +301,16 @@ task automatic test_int_edges();
     wr(beam_addr(b, AYB_BEAM_CTRL), 32'h0);
   end
 
-  // idle commits: COMMIT_BUSY, a pending write, BEAMb_COMMIT and a CFG_C read
+  // idle commits: COMMIT_BUSY, a pending write, BEAMb_COMMIT, a second commit and a CFG_C read
   for (int b = 0; b < AYB_NUM_BEAM; b++) begin
     foreach (offsets[n]) begin
       edge_commit(b, offsets[n], beam_addr(b, AYB_BEAM_STATUS), 1'b0);
       edge_commit(b, offsets[n], beam_addr(b, AYB_BEAM_CFG_K), 1'b1);
       edge_commit(b, offsets[n] + 1, AYB_REG_INT_STATUS, 1'b0);
+    end
+    foreach (offsets[n]) begin
+      edge_commit(b, offsets[n], beam_addr(b, AYB_BEAM_CFG_COMMIT), 1'b1);
+      tick(EDGE_COMMIT_END);
     end
     edge_commit(b, -EDGE_COMMIT_END / 2, beam_addr(b, AYB_BEAM_CFG_C), 1'b0);
   end
