@@ -2079,9 +2079,8 @@ We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
        taken one cycle early, a clear of LANE_MISMATCH in the cycle before it
        reads set leaves it set and one in that cycle clears it, and COMMIT_BUSY,
        the refusal of CFG_K and of a second commit and BEAMb_COMMIT change in
-       the specified cycles. The
-       CFG_C read is taken 258 cycles after the commit, in the first cycle
-       after the copy. One cycle after a swap beat BEAM_STATUS shows the old
+       the specified cycles. The CFG_C read is taken 258 cycles after the
+       commit, in the first cycle after the copy. One cycle after a swap beat BEAM_STATUS shows the old
        LIVE with ARMED set and LIVE_W and SHADOW_W the old roles, one cycle
        later the new ones, and SHADOW_BUSY reads low 1 and 9 cycles after the
        beat and high 2 and 8 cycles after it
@@ -2109,8 +2108,9 @@ We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
        copy one cycle shorter and longer, ``irq`` one cycle earlier and later,
        the new roles of the banks one cycle earlier and later, and SHADOW_BUSY
        starting or ending one cycle earlier or later. ARM_CANCEL one cycle
-       earlier gives none, because no read can follow the write sooner. With the adaptive checker's SOLVE_STATUS one
-       cycle earlier or later, ``adapt_status_change`` gave one miss each. On
+       earlier gives none, because no read can follow the write sooner. With
+       the adaptive checker's SOLVE_STATUS one cycle earlier or later,
+       ``adapt_status_change`` gave one miss each. On
        the logs of the earlier streaming tests most of these changes gave no
        miss, because those tests read no register in the cycles around an
        event
