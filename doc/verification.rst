@@ -2080,10 +2080,10 @@ We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
        reads set leaves it set and one in that cycle clears it, and COMMIT_BUSY,
        the refusal of CFG_K and of a second commit and BEAMb_COMMIT change in
        the specified cycles. The CFG_C read is taken 258 cycles after the
-       commit, in the first cycle after the copy. One cycle after a swap beat BEAM_STATUS shows the old
-       LIVE with ARMED set and LIVE_W and SHADOW_W the old roles, one cycle
-       later the new ones, and SHADOW_BUSY reads low 1 and 9 cycles after the
-       beat and high 2 and 8 cycles after it
+       commit, in the first cycle after the copy. One cycle after a swap beat
+       BEAM_STATUS shows the old LIVE with ARMED set and LIVE_W and SHADOW_W
+       the old roles, one cycle later the new ones, and SHADOW_BUSY reads low
+       1 and 9 cycles after the beat and high 2 and 8 cycles after it
    * - ``adapt_status_change``
      - passes with 639 checks in 66,505 cycles (10 s). SOLVE_STATUS reads
        0x00200004 (BEAM1_FAULT, beam 1 cause 2) in the cycle after the first
