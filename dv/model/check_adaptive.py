@@ -114,6 +114,9 @@ TEST_CASES = {
     "adapt_commit_gap": "adapt_i3",
     "adapt_commit_point": "adapt_i3",
     "adapt_status_edges": "adapt_i3",
+    "adapt_status_change": "adapt_i2",
+    "adapt_meet_solve_end_beam1": "adapt_i3",
+    "adapt_meet_done_beam1": "adapt_i1",
 }
 
 
