@@ -199,9 +199,9 @@ Weaknesses
   file as a continuous assignment, which carries no coverage point.
 * CI runs most top-level tests on two seeds (``random_config`` on four). It runs
   ``round_floor``, whose patterns are fixed, ``adapt_pivot_last``,
-  ``adapt_range_fault``, the four tests of exact engine cycles
+  ``adapt_range_fault``, the tests of exact engine and status cycles
   (``adapt_commit_bound``, ``adapt_commit_gap``, ``adapt_commit_point``,
-  ``adapt_status_edges``) and the tests of meeting points (``meet_reset_hold`` and
+  ``adapt_status_edges``, ``adapt_status_change``, ``int_edges``) and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI.
 * The mutant table has no row in the combiner, pre-steering or the register
@@ -239,9 +239,7 @@ Weaknesses
 * The formal proofs of the weight bank, the configuration store and the
   covariance hand-over prove control properties, not data contents.
 * Each engine meeting point of the interface specification is driven at its
-  exact cycle and on either side of it, on seed 1 only. The points at the end of
-  a solve (SINGLE, abort, commit) are driven with beam 0 alone and with both
-  beams, not with beam 1 alone.
+  exact cycle and on either side of it, on seed 1 only.
 * The lane schedule proof (``make formal-sched``) proves each solver lane against
   a reference shared by all lanes. It replaces the solver control with
   assumptions that are checked only in simulation (``ayb_solver_sched_chk``), and
@@ -280,14 +278,18 @@ Weaknesses
 * The interface specification does not give the cycle from which WIN_END reads
   the counter index of a new window-end beat, so the adaptive checker leaves
   WIN_END_LO open within 3 cycles of a window end.
-* SOLVE_STATUS is never read in the first cycle in which it changes, because
-  every solve of the tests that read it at exact cycles has the same status
-  word. The adaptive checker holds it to that cycle.
 * The adaptive checker does not check PSLVERR of a commit requested within 450
   cycles of an earlier commit of the beam taking effect, because the interface
   specification refuses a commit only while another one is waiting and does not
   say what happens during the earlier commit's copy.
-* The streaming model keeps its earlier bounds: INT_STATUS bits are left open
-  for 24 cycles after their events, and COMMIT_BUSY from 250 to 260 cycles after
-  an idle commit. Only the adaptive checker holds the exact cycles of the
-  interface specification.
+* Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the streaming model
+  leaves open WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT, WINDOW_LATE,
+  BEAMb_COMMIT, AUTO, ENGINE_STATUS, WIN_END, SOLVE_STATUS, SOLVE_CYCLES, the
+  COMMIT_BUSY of later commits, and the SWAP, LATE and DISCARD bits and banks of
+  a beam that is adaptive while the engine runs. In ``int_engine``,
+  ``abort_engine`` and the ``reset_solve`` tests the testbench checks these only
+  within bounds (a status bit within 24 cycles, an idle commit within 260
+  cycles). Only the adaptive tests hold them to exact cycles.
+* ARM_CANCEL and DISCARD are read only from the first cycle in which they read
+  set, never in the cycle before, because a read of the host follows its write
+  no earlier than the third cycle after it.
