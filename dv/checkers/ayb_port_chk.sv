@@ -25,7 +25,7 @@ module ayb_port_chk (
   `include "ayb_params.vh"
   `include "ayb_regmap.vh"
 
-  localparam int CHK_MAX_WAIT = 515;  // a CFG_C read behind the clear and a commit copy
+  localparam int CHK_MAX_WAIT = 511;  // a CFG_C read behind the clear and a commit copy
 
   // START OF CHECKING
   // Outputs hold random values until the first edge with reset low.

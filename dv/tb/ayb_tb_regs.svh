@@ -16,7 +16,7 @@ localparam int REG_POLL_GAP = 32;
 localparam int REG_WAITS = 1;  // register write, register read, refused access
 localparam int REG_READ_WAITS = 2;  // read of the weight bank or the configuration store
 localparam int REG_RAM_WRITE_WAITS = 257;
-localparam int REG_RAM_READ_WAITS = 515;
+localparam int REG_RAM_READ_WAITS = 511;
 localparam logic [31:0] REG_INT_ALL = 32'h001F_FFFF;
 
 int reg_checks = 0;
