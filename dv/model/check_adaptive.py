@@ -271,6 +271,7 @@ class Solve:
         self.aborted = False
         self.abort_cycle = None  # abort after the end, before the write phase ended
         self.leaves = {}  # cycle of each clear of ADAPTIVE of a taking-part beam
+        self.clears = {}  # first clear of ADAPTIVE of each taking-part beam, for the status
         self.before = {}  # shadow of each beam before the result was written
         self.slots = {}  # per beam: write cycle of each weight, of the scale, slot end
         self.phase_end = None
@@ -615,6 +616,8 @@ class Checker:
         for pending in beam.pendings:
             close_pending(pending, cycle + 1)
         for solve in self.solves:
+            if solve.end_participants and b in solve.end_participants:
+                solve.clears.setdefault(b, cycle)
             if solve.aborted or not solve.participants or b not in solve.participants:
                 continue
             if solve.done_cycle is not None and cycle > solve.done_cycle:
@@ -944,8 +947,9 @@ class Checker:
     def compute_solve(self, solve):
         """Result of every beam that took part at the window end.
 
-        A beam that has left since then gets no bank and no swap, but its result
-        stays in the solve status.
+        A beam that has left since then gets no bank and no swap. The status
+        reports its cause only if it left in or after the cycle in which the
+        status is taken (see reported_beams).
         """
         models = [cfg.model() for cfg in solve.configs]
         parts = [b in solve.end_participants for b in range(2)]
@@ -1204,7 +1208,7 @@ class Checker:
             seen = access["rdata"]
             if addr == REG["AYB_REG_SOLVE_STATUS"]:
                 done = [s for s in status if status_from(s) <= cycle]
-                expected = done[-1].result.status_word() if done else 0
+                expected = status_word(done[-1]) if done else 0
                 self.check(seen == expected, f"SOLVE_STATUS read in cycle {cycle}: "
                            f"0x{seen:08x}, expected 0x{expected:08x}")
             elif addr == REG["AYB_REG_SOLVE_CYCLES"]:
@@ -1462,10 +1466,35 @@ def status_from(solve):
     return first
 
 
+def reported_beams(solve):
+    """Beams reported in the status of a solve (Solve and result).
+
+    They took part at the window end and had not left before the cycle in which
+    the status is taken, which is the end of the write phase, or the cycle after
+    an abort that brings the status forward.
+    """
+    taken = status_from(solve) - 1
+    return [b for b in solve.end_participants or ()
+            if solve.clears.get(b) is None or solve.clears[b] >= taken]
+
+
+def status_word(solve):
+    """SOLVE_STATUS of a solve, with cause 0 and no fault bit for a beam not reported."""
+    word = solve.result.status_word()
+    reported = reported_beams(solve)
+    for b in range(2):
+        if b not in reported:
+            word &= ~(1 << (1 + b) | 0xF << (16 + 4 * b))
+    return word
+
+
 def event_from(event):
     """First cycle in which a read shows the event's bit, None if it never comes."""
     if event["solve"] is not None:
         solve = event["solve"]
+        beam = event["bit"] - REG["AYB_INT_BEAM0_FAULT"]
+        if beam in (0, 1) and beam not in reported_beams(solve):
+            return None
         first = solve.phase_end + INT_FROM["SOLVE"]
         if solve.abort_cycle is not None:
             first = min(first, solve.abort_cycle + ABORT_STATUS[1])

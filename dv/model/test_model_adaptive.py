@@ -14,6 +14,7 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import check_adaptive as chk  # noqa: E402
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
 from ayb_model import fparith as fp  # noqa: E402
 
@@ -308,6 +309,60 @@ def test_cov(res):
     res.check((re, im) == (int(r_re[40, 45]), int(r_im[40, 45])), "row 40 MAC 5 packing")
 
 
+# BEAMS REPORTED IN THE SOLVE STATUS
+# Cases worked by hand from Solve and result: both beams take part at a window
+# end in cycle 1000, so the write phase ends and the status is taken in 14,234,
+# or in the cycle after an abort taken after the solve ended.
+
+
+class FixedStatus:
+    def __init__(self, word):
+        self.word = word
+
+    def status_word(self):
+        return self.word
+
+
+def reported_solve(word, clears, abort_cycle=None):
+    solve = chk.Solve(0, 0, 0)
+    solve.end_cycle = 1000
+    solve.end_participants = (0, 1)
+    solve.participants = [0, 1]
+    solve.schedule()
+    solve.abort_cycle = abort_cycle
+    solve.clears = dict(clears)
+    solve.result = FixedStatus(word)
+    return solve
+
+
+def test_reported_beams(res):
+    gram1 = 1 << 2 | 2 << 20  # BEAM1_FAULT, beam 1 cause 2
+    shared = 1 | 1 << 3 | 63 << 8 | 1 << 16 | 1 << 20  # pivot 63, both causes 1
+    taken = 1000 + 13234
+    fault1 = {"bit": chk.REG["AYB_INT_BEAM1_FAULT"], "from": None, "solve": None,
+              "commit": None}
+    cases = [
+        (gram1, {}, None, gram1, "no beam leaves"),
+        (gram1, {1: taken - 1}, None, 0, "beam 1 leaves one cycle before the status"),
+        (gram1, {1: taken}, None, gram1, "beam 1 leaves in the cycle of the status"),
+        (gram1, {0: 1002}, None, gram1, "beam 0 leaves, beam 1 keeps its fault"),
+        (shared, {0: taken - 1}, None, shared & ~(0xF << 16), "shared fault, beam 0 leaves"),
+        (gram1, {1: taken - 1}, taken - 2, gram1, "beam 1 leaves in the cycle after an abort"),
+        (gram1, {1: taken - 2}, taken - 2, 0, "beam 1 leaves in the cycle of an abort"),
+    ]
+    for word, clears, abort_cycle, want, what in cases:
+        solve = reported_solve(word, clears, abort_cycle)
+        got = chk.status_word(solve)
+        res.check(got == want, f"{what}: SOLVE_STATUS 0x{got:08x}, expected 0x{want:08x}")
+        if word != gram1:
+            continue
+        shown = chk.event_from(dict(fault1, solve=solve))
+        first = abort_cycle + 3 if abort_cycle is not None else taken + 2
+        want_bit = first if want else None
+        res.check(shown == want_bit, f"{what}: BEAM1_FAULT reads set from {shown}, expected "
+                  f"{want_bit}")
+
+
 # SOLVER
 
 
@@ -393,7 +448,7 @@ def test_solver(res):
 
 def main():
     res = Results()
-    for test in (test_float, test_float_arrays, test_cov, test_solver):
+    for test in (test_float, test_float_arrays, test_cov, test_reported_beams, test_solver):
         try:
             test(res)
         except Exception:  # a crash is a failure, never a skip
