@@ -85,6 +85,8 @@ TEST_CASES = {
     "adapt_dead_first": "adapt_dead0",
     "adapt_dead_last": "adapt_dead15",
     "adapt_beam1_fault": "adapt_i2",
+    "adapt_leave_fault": "adapt_i2",
+    "adapt_abort_restart": "adapt_i1",
     "adapt_full": "adapt_full",
     "adapt_reset": "adapt_i1",
     "adapt_abort": "adapt_i1",

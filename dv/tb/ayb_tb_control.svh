@@ -226,12 +226,80 @@ task automatic test_adapt_range_fault();
   tick(100);
 endtask
 
+// RESTART AFTER AN ABORT THAT ENDS A READ-OUT
+// The abort is taken one cycle after a window-end beat in cycle c, so that
+// window ends and its read-out and solve are dropped. RUN is taken in c + 4,
+// the next cycle in which an access can be taken, and starts a window at once
+// at the beat in that cycle, with no WINDOW_LATE. Without the abort that start
+// would wait for the beat in c + 403. ENGINE_STATUS must then show WINDOW
+// alone, also in c + 200, where the dropped read-out would have run.
+localparam int CONTROL_READOUT_PROBE = 200;
+
+// ENGINE_STATUS read now, within the window that starts at the beat in start_beat
+task automatic control_engine_status(longint start_beat);
+  logic [31:0] data;
+  longint taken;
+  rd(AYB_REG_ENGINE_STATUS, data);
+  taken = apb_done_cycle - 1;
+  if (taken < start_beat + 2)
+    fail($sformatf("ENGINE_STATUS read in cycle %0d, before WINDOW can read set", taken));
+  else if (data != 32'h1 << AYB_ENG_ST_WINDOW_BIT)
+    fail($sformatf(
+         "ENGINE_STATUS read in cycle %0d, start beat in cycle %0d: 0x%08h, expected WINDOW alone",
+         taken,
+         start_beat,
+         data
+         ));
+endtask
+
+task automatic control_window_late(string when);
+  logic [31:0] data;
+  rd(AYB_REG_INT_STATUS, data);
+  if (data[AYB_INT_WINDOW_LATE]) fail($sformatf("WINDOW_LATE set %s", when));
+endtask
+
+task automatic test_adapt_abort_restart();
+  longint end_cycle;
+  max_cycles = 60000;
+  adapt_setup("adapt_i1", "main", 2'b11, 0);
+  meet_engine_start(1'b0);
+  end_cycle = meet_end_cycle(0, 0);
+
+  // abort after the window end, RUN in the next free access cycle
+  meet_write(end_cycle + 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT);
+  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT);
+  meet_start = apb_done_cycle - 1;
+  if (meet_start != end_cycle + 4)
+    fail($sformatf("RUN meant for cycle %0d taken in cycle %0d", end_cycle + 4, meet_start));
+  measure($sformatf(
+          "abort taken 1 cycle and RUN %0d cycles after the window-end beat",
+          meet_start - end_cycle
+          ));
+
+  // the new window from the beat of the RUN write
+  control_engine_status(meet_start);
+  rd_only(AYB_REG_WIN_END_LO);
+  rd_only(AYB_REG_WIN_END_HI);
+  control_window_late("after the restart");
+  meet_before(end_cycle + CONTROL_READOUT_PROBE);
+  control_engine_status(meet_start);
+  adapt_wait_window_end();
+  rd_only(AYB_REG_WIN_END_LO);
+  rd_only(AYB_REG_WIN_END_HI);
+  adapt_wait_solve();
+  adapt_collect(2'b11);
+  control_window_late("after the solve of the restarted window");
+  adapt_stop();
+  tick(100);
+endtask
+
 task automatic run_control_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "adapt_gap_mismatch": test_adapt_gap_mismatch();
     "adapt_meet_control": test_adapt_meet_control();
     "adapt_range_fault": test_adapt_range_fault();
+    "adapt_abort_restart": test_adapt_abort_restart();
     default: known = 1'b0;
   endcase
 endtask

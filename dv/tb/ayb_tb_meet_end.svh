@@ -239,6 +239,36 @@ task automatic test_adapt_pivot_last();
   tick(100);
 endtask
 
+// FAULTED BEAM LEAVING BEFORE THE STATUS IS TAKEN
+// Beam 1 commits a zero constraint column, so its Gram pivot fails and it falls
+// back to its quiescent set, while beam 0 solves. With a zero offset beam 1
+// swaps on the beat of its last write, the last write of the solve. Its
+// ADAPTIVE is cleared two cycles later, one cycle before the write phase ends
+// and the status is taken, so beam 1 is not reported: cause 0 and no
+// BEAM1_FAULT. The fallback stays live, and nothing is discarded.
+localparam int MEET_LEAVE_AFTER = 2;  // clear after the last write of the solve
+
+task automatic test_adapt_leave_fault();
+  max_cycles = 45000;
+  adapt_setup("adapt_i2", "zero1", 2'b11, 0);
+  meet_engine_start(1'b0);
+  meet_write(meet_both_last() + MEET_LEAVE_AFTER, beam_addr(1, AYB_BEAM_CTRL), 32'h1);
+  measure($sformatf(
+          "beam 1 made manual %0d cycles after the last shadow write of the solve",
+          MEET_LEAVE_AFTER
+          ));
+  tick(40);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(beam_addr(1, AYB_BEAM_STATUS));
+  adapt_wait_solve();
+  rd_only(AYB_REG_INT_STATUS);
+  adapt_read_bank(1, 1'b1);
+  adapt_read_bank(1, 1'b0);
+  adapt_collect(2'b01);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  tick(100);
+endtask
+
 task automatic run_meet_end_test(string name, output bit known);
   known = 1'b1;
   case (name)
@@ -246,6 +276,7 @@ task automatic run_meet_end_test(string name, output bit known);
     "adapt_meet_abort_both": test_adapt_meet_abort_both();
     "adapt_meet_point_both": test_adapt_meet_point_both();
     "adapt_pivot_last": test_adapt_pivot_last();
+    "adapt_leave_fault": test_adapt_leave_fault();
     default: known = 1'b0;
   endcase
 endtask

@@ -97,6 +97,7 @@ TB_TESTS += adapt_meet_take:1 adapt_meet_done:1 adapt_meet_point:1 \
 TB_TESTS += reset_first:1 reset_first:2 adapt_clear_alone:1 adapt_clear_both:1 \
 	adapt_clear_alone:2 adapt_clear_both:2
 TB_TESTS += adapt_clear_swap:1 adapt_clear_swap:2
+TB_TESTS += adapt_abort_restart:1 adapt_leave_fault:1
 TB_TESTS += adapt_gap_clear:1 adapt_gap_late:1
 TB_TESTS += adapt_dead_first:1 adapt_dead_first:2 adapt_dead_last:1 adapt_dead_last:2 \
 	adapt_beam1_fault:1 adapt_beam1_fault:2
