@@ -458,8 +458,8 @@ noise and tone phases, and moves every interferer by up to 3 degrees in theta an
 6 degrees in phi. The checker rebuilds the scenario of the seed in the log.
 Every adaptive test runs on seeds 1 and 2, except the tests of meeting points
 (``adapt_meet_*`` and ``adapt_gap_*``), ``adapt_pivot_last``,
-``adapt_range_fault`` and the four tests of *Exact cycles of the engine*, which
-run on seed 1.
+``adapt_range_fault``, the four tests of *Exact cycles of the engine* and the two
+of *Restart after an abort and the beams reported*, which run on seed 1.
 ``check_adaptive.py`` rebuilds every window's covariance from the logged lane
 data, solves it with the bit-accurate solver model (``solver.py``, written from
 *Weight solver* and *Weight solver arithmetic*) and with SciPy's double-precision
@@ -1773,6 +1773,99 @@ every adaptive entry of ``TB_TESTS`` with two jobs.
        ``adapt_range_fault`` log. Without the partial-beat events they report
        2,545 misses on an earlier ``adapt_gap_mismatch`` log, and without the
        ingest saturation events 899 on an earlier ``adapt_full`` log
+
+Restart after an abort and the beams reported
+---------------------------------------------
+
+The interface specification now gives two more rules, each with one directed
+test on seed 1. With the window-end beat in cycle c:
+
+* A RUN or SINGLE write taken after an abort in cycles c + 1 to c + 402 starts a
+  window at the first valid beat in the cycle of the write or later and sets no
+  WINDOW_LATE, because the abort ended the read-out. Without an abort the start
+  would wait for the beat in c + 403 (*Windows and snapshots*).
+* Only the beams still taking part in the cycle in which the status is taken
+  are reported. A beam whose ADAPTIVE is cleared after the window end and
+  before that cycle reads cause 0 and sets no BEAMb_FAULT, even when its
+  fallback was written and swapped (*Solve and result*).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_abort_restart``
+     - 1
+     - scenario ``adapt_i1``, both beams adaptive, swap offset 0. One SINGLE
+       window, ABORT taken in c + 1 and RUN in c + 4, the first cycle in which
+       the next access can be taken. ENGINE_STATUS is read in c + 7 and
+       c + 200, WIN_END and INT_STATUS just after the restart, and the window,
+       solve and swaps of the restarted window are then collected before RUN
+       is cleared
+   * - ``adapt_leave_fault``
+     - 1
+     - scenario ``adapt_i2`` with the variant ``zero1``, whose beam 1 has an
+       all-zero constraint column, so its Gram pivot fails. Both beams
+       adaptive, swap offset 0, one SINGLE window. Beam 1's ADAPTIVE is cleared
+       in c + 13,233, two cycles after its last write (where it swaps late to
+       its fallback) and one cycle before the write phase ends. INT_STATUS,
+       beam 1's BEAM_STATUS, SOLVE_STATUS and both banks of beam 1 are read
+       back, and beam 0's swap is collected
+
+The adaptive checker now takes the beams reported as those adaptive at the
+window end whose first clear of ADAPTIVE after it is taken in or after the cycle
+in which the status is taken. That is the cycle in which the write phase ends,
+or t + 1 for an abort in t that brings the status forward. For any other beam
+the expected SOLVE_STATUS has cause 0 and no BEAMb_FAULT bit, and its BEAMb_FAULT
+event is dropped. SHARED_FAULT, NONFINITE, the pivot and SOLVE_FAULT are kept.
+The checker already started a window at once after an abort. It does not model
+ENGINE_STATUS, so ``adapt_abort_restart`` checks these reads itself against the
+figures of the specification: ENGINE_STATUS must read WINDOW alone (0x1), and
+INT_STATUS must not show WINDOW_LATE. The model self-test
+(``make test-model-adaptive``) works seven cases of the reported beams by hand.
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build TB_JOBS=2`` and ran the two tests
+with ``dv/tb/run_tests.py``. Because the checker changed, we also ran the
+adaptive tests that clear ADAPTIVE, abort or fault a beam on seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - ``adapt_abort_restart``
+     - passes with 16,848 checks in 48,545 cycles. The abort in c + 1 lets the
+       window end (WIN_END_LO reads the new index 0x7fc0 in c + 10), and RUN in
+       c + 4 starts the next window at the beat in c + 4, so the window sums, both solved banks and every output
+       sample of the restarted window match the model. ENGINE_STATUS reads 0x1
+       in c + 7 and c + 200, and INT_STATUS shows WINDOW_END and ABORT_DONE
+       without WINDOW_LATE
+   * - ``adapt_leave_fault``
+     - passes with 1,124 checks in 32,893 cycles. The model gives causes 0 and
+       2, beam 1 swaps late to its fallback on the beat of its last write, and
+       its output samples match the fallback bank. SOLVE_STATUS reads 0 and BEAM1_FAULT and
+       BEAM1_DISCARD stay clear
+   * - CI time
+     - the two tests took 29 s of CPU time together, simulation and check
+   * - earlier tests, seed 1
+     - ``adapt_beam1_fault``, ``adapt_range_fault``, ``adapt_clear_both``,
+       ``adapt_clear_alone``, ``adapt_meet_abort_both``, ``adapt_meet_last``,
+       ``adapt_dead``, ``adapt_abort``, ``adapt_meet_engine`` and
+       ``adapt_meet_control`` pass with no KNOWN check, in 220 s with two jobs
+       and 344 s of CPU time
+   * - altered checkers
+     - altered copies of the checker, which are not kept. One that reports
+       every beam taking part, as the checker did before, and one that takes
+       the status a cycle earlier, each give 7 misses on the
+       ``adapt_leave_fault`` log (SOLVE_STATUS and BEAM1_FAULT). One that
+       defers a start behind the read-out also after an abort gives 517 misses
+       on the ``adapt_abort_restart`` log
 
 Exact cycles of the engine
 --------------------------
