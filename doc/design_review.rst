@@ -251,7 +251,8 @@ state the rule that the design follows.
        read-out, so a RUN or SINGLE write taken after it starts a window at the
        first valid beat in the cycle of the write or later, with no WINDOW_LATE
        (*Windows and snapshots*, *Abort* and a row of *Requests that meet*)
-     - probe outside the test suite; no test
+     - ``adapt_abort_restart``, with RUN cleared in c + 1 and SINGLE in c + 4,
+       and with ABORT after a SINGLE window and RUN in c + 4
    * - V2
      - D2. Both beams are adaptive at the window end in cycle c. ADAPTIVE of beam
        0 is cleared in c + 2, so beam 0 takes part and leaves in c + 3 with
@@ -269,7 +270,9 @@ state the rule that the design follows.
        still taking part when the status is taken, and only they get a cause
        or BEAMb_FAULT, so beam 0 here reads cause 0 with either fault (*Solve
        and result*, *Faults and fallback*)
-     - probe outside the test suite; no test
+     - ``adapt_leave_fault``, with a Gram fault of beam 1 alone and its clear
+       one cycle before the status is taken. A clear in c + 2 and a shared
+       fault are not driven
    * - V3
      - D4. The column values of column 0 are loaded from the read-out. *Column
        buffers* in *Weight solver* says that entry d (for example d = 5, kept by

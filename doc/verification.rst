@@ -1798,12 +1798,13 @@ test on seed 1. With the window-end beat in cycle c:
      - stimulus
    * - ``adapt_abort_restart``
      - 1
-     - scenario ``adapt_i1``, both beams adaptive, swap offset 0. One SINGLE
-       window, ABORT taken in c + 1 and RUN in c + 4, the first cycle in which
-       the next access can be taken. ENGINE_STATUS is read in c + 7 and
-       c + 200, WIN_END and INT_STATUS just after the restart, and the window,
-       solve and swaps of the restarted window are then collected before RUN
-       is cleared
+     - scenario ``adapt_i1``, both beams adaptive, swap offset 0. A SINGLE
+       window is stopped by ABORT taken in c + 1 and restarted by RUN in c + 4,
+       the first cycle in which the next access can be taken. That window is
+       stopped by a write of RUN = 0 in its own c + 1 and restarted by SINGLE
+       in c + 4. After each restart ENGINE_STATUS is read in c + 7 and
+       c + 200, and WIN_END and INT_STATUS just after it. The solve and swaps
+       of the last window are collected
    * - ``adapt_leave_fault``
      - 1
      - scenario ``adapt_i2`` with the variant ``zero1``, whose beam 1 has an
@@ -1840,19 +1841,22 @@ adaptive tests that clear ADAPTIVE, abort or fault a beam on seed 1.
    * - item
      - result
    * - ``adapt_abort_restart``
-     - passes with 16,848 checks in 48,545 cycles. The abort in c + 1 lets the
-       window end (WIN_END_LO reads the new index 0x7fc0 in c + 10), and RUN in
-       c + 4 starts the next window at the beat in c + 4, so the window sums, both solved banks and every output
-       sample of the restarted window match the model. ENGINE_STATUS reads 0x1
-       in c + 7 and c + 200, and INT_STATUS shows WINDOW_END and ABORT_DONE
-       without WINDOW_LATE
+     - passes with 16,873 checks in 64,866 cycles. Each abort in c + 1 lets
+       its window end, and WIN_END_LO reads the new index (0x7fc0 and then
+       0xff48) in c + 10. The window started by RUN ends 16,320 cycles after
+       the beat in c + 4, as WIN_END shows, and the window started by SINGLE
+       starts at the beat in its c + 4, so its window sums, both solved banks
+       and every output sample that follows match the model. ENGINE_STATUS
+       reads 0x1 in c + 7 and c + 200 after both restarts, and INT_STATUS shows
+       WINDOW_END and ABORT_DONE without WINDOW_LATE
    * - ``adapt_leave_fault``
      - passes with 1,124 checks in 32,893 cycles. The model gives causes 0 and
        2, beam 1 swaps late to its fallback on the beat of its last write, and
-       its output samples match the fallback bank. SOLVE_STATUS reads 0 and BEAM1_FAULT and
-       BEAM1_DISCARD stay clear
+       its output samples match the fallback bank. SOLVE_STATUS reads 0, and
+       BEAM1_FAULT and BEAM1_DISCARD stay clear
    * - CI time
-     - the two tests took 29 s of CPU time together, simulation and check
+     - the two tests took 19 s with two jobs and 29 s of CPU time together,
+       simulation and check
    * - earlier tests, seed 1
      - ``adapt_beam1_fault``, ``adapt_range_fault``, ``adapt_clear_both``,
        ``adapt_clear_alone``, ``adapt_meet_abort_both``, ``adapt_meet_last``,
@@ -1864,8 +1868,10 @@ adaptive tests that clear ADAPTIVE, abort or fault a beam on seed 1.
        every beam taking part, as the checker did before, and one that takes
        the status a cycle earlier, each give 7 misses on the
        ``adapt_leave_fault`` log (SOLVE_STATUS and BEAM1_FAULT). One that
-       defers a start behind the read-out also after an abort gives 517 misses
-       on the ``adapt_abort_restart`` log
+       defers every start to 403 cycles after the last window end, also after
+       an abort, gives a miss on the ``adapt_abort_restart`` log, because the
+       window started by RUN has not ended when WIN_END_LO is read after the
+       second restart
 
 Exact cycles of the engine
 --------------------------

@@ -227,12 +227,14 @@ task automatic test_adapt_range_fault();
 endtask
 
 // RESTART AFTER AN ABORT THAT ENDS A READ-OUT
-// The abort is taken one cycle after a window-end beat in cycle c, so that
-// window ends and its read-out and solve are dropped. RUN is taken in c + 4,
-// the next cycle in which an access can be taken, and starts a window at once
-// at the beat in that cycle, with no WINDOW_LATE. Without the abort that start
-// would wait for the beat in c + 403. ENGINE_STATUS must then show WINDOW
-// alone, also in c + 200, where the dropped read-out would have run.
+// Each abort is taken one cycle after a window-end beat in cycle c, so that
+// window ends and its read-out and solve are dropped. The restart is taken in
+// c + 4, the next cycle in which an access can be taken, and starts a window at
+// once at the beat in that cycle, with no WINDOW_LATE. Without the abort a RUN
+// write there would wait for the beat in c + 403. ENGINE_STATUS must then show
+// WINDOW alone, also in c + 200, where the dropped read-out would have run. A
+// SINGLE window is stopped by ABORT and restarted by RUN, and that window is
+// stopped by clearing RUN and restarted by SINGLE, whose solve then runs.
 localparam int CONTROL_READOUT_PROBE = 200;
 
 // ENGINE_STATUS read now, within the window that starts at the beat in start_beat
@@ -258,38 +260,43 @@ task automatic control_window_late(string when);
   if (data[AYB_INT_WINDOW_LATE]) fail($sformatf("WINDOW_LATE set %s", when));
 endtask
 
-task automatic test_adapt_abort_restart();
-  longint end_cycle;
-  max_cycles = 60000;
-  adapt_setup("adapt_i1", "main", 2'b11, 0);
-  meet_engine_start(1'b0);
-  end_cycle = meet_end_cycle(0, 0);
-
-  // abort after the window end, RUN in the next free access cycle
-  meet_write(end_cycle + 1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT);
-  wr(AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_RUN_BIT);
+// abort one cycle after the end of the window that started at meet_start, then
+// the restart in the next free access cycle
+task automatic control_restart(logic [31:0] abort_data, logic [31:0] restart_data);
+  longint end_cycle = meet_end_cycle(0, 0);
+  meet_write(end_cycle + 1, AYB_REG_ENGINE_CTRL, abort_data);
+  wr(AYB_REG_ENGINE_CTRL, restart_data);
   meet_start = apb_done_cycle - 1;
   if (meet_start != end_cycle + 4)
-    fail($sformatf("RUN meant for cycle %0d taken in cycle %0d", end_cycle + 4, meet_start));
+    fail($sformatf("restart meant for cycle %0d taken in cycle %0d", end_cycle + 4, meet_start));
   measure($sformatf(
-          "abort taken 1 cycle and RUN %0d cycles after the window-end beat",
+          "ENGINE_CTRL 0x%0h taken 1 cycle and 0x%0h %0d cycles after the window-end beat",
+          abort_data,
+          restart_data,
           meet_start - end_cycle
           ));
-
-  // the new window from the beat of the RUN write
   control_engine_status(meet_start);
   rd_only(AYB_REG_WIN_END_LO);
   rd_only(AYB_REG_WIN_END_HI);
-  control_window_late("after the restart");
+  control_window_late($sformatf("after the restart in cycle %0d", meet_start));
   meet_before(end_cycle + CONTROL_READOUT_PROBE);
   control_engine_status(meet_start);
+endtask
+
+task automatic test_adapt_abort_restart();
+  max_cycles = 80000;
+  adapt_setup("adapt_i1", "main", 2'b11, 0);
+  meet_engine_start(1'b0);
+  control_restart(32'h1 << AYB_ENG_ABORT_BIT, 32'h1 << AYB_ENG_RUN_BIT);
+  control_restart(32'h0, 32'h1 << AYB_ENG_SINGLE_BIT);
+
+  // the solve of the window started by SINGLE
   adapt_wait_window_end();
   rd_only(AYB_REG_WIN_END_LO);
   rd_only(AYB_REG_WIN_END_HI);
   adapt_wait_solve();
   adapt_collect(2'b11);
-  control_window_late("after the solve of the restarted window");
-  adapt_stop();
+  control_window_late("after the solve of the last window");
   tick(100);
 endtask
 
