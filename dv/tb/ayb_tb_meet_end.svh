@@ -254,8 +254,7 @@ task automatic test_adapt_leave_fault();
   meet_engine_start(1'b0);
   meet_write(meet_both_last() + MEET_LEAVE_AFTER, beam_addr(1, AYB_BEAM_CTRL), 32'h1);
   measure($sformatf(
-          "beam 1 made manual %0d cycles after the last shadow write of the solve",
-          MEET_LEAVE_AFTER
+          "beam 1 made manual %0d cycles after the last shadow write of the solve", MEET_LEAVE_AFTER
           ));
   tick(40);
   rd_only(AYB_REG_INT_STATUS);
