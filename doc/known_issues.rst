@@ -201,7 +201,9 @@ Weaknesses
   ``round_floor``, whose patterns are fixed, ``adapt_pivot_last``,
   ``adapt_range_fault``, the tests of exact engine and status cycles
   (``adapt_commit_bound``, ``adapt_commit_gap``, ``adapt_commit_point``,
-  ``adapt_status_edges``, ``adapt_status_change``, ``int_edges``) and the tests of meeting points (``meet_reset_hold`` and
+  ``adapt_status_edges``, ``adapt_status_change``, ``int_edges``), the tests of
+  a restart after an abort and of the beams reported (``adapt_abort_restart``,
+  ``adapt_leave_fault``) and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI.
 * The mutant table has no row in the combiner, pre-steering or the register
@@ -230,7 +232,16 @@ Weaknesses
   control takes the reported beams in the cycle in which the status is taken
   and the fallback was decided earlier. The interface specification states this
   (*Solve and result*). Software that clears ADAPTIVE in those cycles must read
-  the live bank to know which weights it holds.
+  the live bank to know which weights it holds. ``adapt_leave_fault`` drives it
+  with a Gram fault of beam 1 cleared one cycle before the status is taken, and
+  the design gives cause 0 and no BEAM1_FAULT with the fallback live.
+* Of the beams reported, the top level drives only a faulted beam 1 that leaves
+  one cycle before the status is taken. A clear in the cycle of the status, a
+  clear in c + 2, a shared fault with a beam leaving and a faulted beam 0 leaving
+  are checked only by the model self-test or not at all.
+* A restart after an abort is driven only with the abort in c + 1 and the
+  restart in c + 4, with no lane gaps (``adapt_abort_restart``). Aborts later in
+  the read-out are not driven.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
