@@ -179,11 +179,11 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_regs``
    * - pre-steering
-     - ``NUM_ELEM=1`` (a)
+     - ``NUM_ELEM=1``
      - 17,737
-     - +293
-     - +81
-     - +1,130
+     - +552
+     - +78
+     - +1,257
      - +10
      - yes
      - 0
@@ -199,17 +199,17 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_ingest_cal``
    * - element ingest
-     - alignment line ``ayb_ingest_align`` (b)
+     - alignment line ``ayb_ingest_align``
      - 18,172
-     - +599
-     - +107
-     - +1,272
-     - +22
+     - +575
+     - +84
+     - +1,246
+     - +21
      - yes
      - 0
      - ``make pnr PNR_TOP=ayb_ingest_align``
    * - combiner
-     - one lane ``ayb_cmb_lane``, ``NUM_DOF=1`` (c)
+     - one lane ``ayb_cmb_lane``, ``NUM_DOF=1`` (a)
      - 16,828
      - +1,147
      - +81
@@ -229,7 +229,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"``
    * - combiner
-     - first adder tree level, ``COUNT=128 IN_W=33`` (d)
+     - first adder tree level, ``COUNT=128 IN_W=33`` (b)
      - 30,404
      - missed after two attempts, best +1,015 ps setup and no hold violation after global routing
      - 
@@ -279,7 +279,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_cov_win PNR_BLOCK=1``
    * - covariance estimator
-     - ``NUM_MAC=1`` with its 13 RAM macros, MAC and window control as blocks (f)
+     - ``NUM_MAC=1`` with its 13 RAM macros, MAC and window control as blocks (d)
      - 32,498
      - missed on its one attempt, stopped in global routing by congestion between two RAM macros; no setup violation after the clock tree
      - 
@@ -329,7 +329,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1``
    * - weight solver
-     - complex multiply-subtract from multiplier and adder blocks (g)
+     - complex multiply-subtract from multiplier and adder blocks (e)
      - 461
      - +493
      - +62
@@ -339,7 +339,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
-     - write unit ``ayb_solver_write`` (h)
+     - write unit ``ayb_solver_write`` (f)
      - 17,855
      - missed on its one attempt, detailed routing killed for memory at 15.2 GB; best -88 ps setup and +25 ps hold after global routing
      - 
@@ -349,14 +349,14 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 
      - ``make pnr PNR_TOP=ayb_solver_write``
    * - weight solver
-     - pivot unit from float blocks
+     - pivot unit from multiplier and adder blocks
      - 2,795
-     - first attempt failed in clock tree synthesis (hold buffer limit, -25.7 ps); second attempt in detailed routing when the results were taken, +1,099 ps setup and +25 ps hold after global routing
-     - 
-     - 
-     - 
-     - no
-     - 
+     - +1,159
+     - +52
+     - +1,473
+     - +9
+     - yes
+     - 0
      - ``make pnr PNR_TOP=ayb_solver_pivot PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
      - back substitution from float blocks
@@ -379,7 +379,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 
      - ``make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
-     - configuration store ``ayb_cfg_store`` (e)
+     - configuration store ``ayb_cfg_store`` (c)
      - 57,159
      - not laid out, +517 ps setup at WC before placement
      - 
@@ -389,7 +389,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 
      - ``make synth SYNTH_TOP=ayb_cfg_store``
    * - weight solver
-     - Gram unit ``ayb_solver_gram`` (e)
+     - Gram unit ``ayb_solver_gram`` (c)
      - 51,097
      - not laid out, +679 ps setup at WC before placement
      - 
@@ -409,7 +409,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 
      - ``make pnr PNR_TOP=ayb_solver_load PNR_MACROS="ayb_fp_mul ayb_fp_add ayb_fp_from_fixed"``
    * - weight solver
-     - column buffers ``ayb_solver_colbuf`` (e)
+     - column buffers ``ayb_solver_colbuf`` (c)
      - 425,156
      - not laid out, +1,133 ps setup at WC before placement
      - 
@@ -422,29 +422,26 @@ repeated sub-modules and its control part where one slice is over the limit.
 Rows without a note were laid out in this revision from a clean folder, with
 the present configuration and SDC. The notes mark rows that are not:
 
-- (a) Laid out before the port delays took the reference pin, with the flow's own
-  hold repair and buffer budget.
-- (b) Laid out before the port delays took the reference pin.
-- (c) Flattened in synthesis, so the tree levels fed only by zero leaves fold
+- (a) Flattened in synthesis, so the tree levels fed only by zero leaves fold
   away and the layout holds the tree's pipeline registers but not its adders.
-- (d) Hold repair met the 25 ps margin after the clock tree with 17,280
+- (b) Hold repair met the 25 ps margin after the clock tree with 17,280
   buffers, and global routing finished without overflow. Detailed routing was
   killed by the out-of-memory killer at 7.2 GB and, resumed from global routing,
   again at 13.2 GB in its first iteration.
-- (e) Its own logic, outside its float operators and RAMs, stays above the
+- (c) Its own logic, outside its float operators and RAMs, stays above the
   40,000-cell limit, so it is not laid out and stands with its synthesis timing
   (``make synth``, which maps the Gram unit with its ten float operators, 94,705
   cells in all). The configuration store and the column buffers have no
   sub-modules but their RAMs.
-- (f) Hold repair after the clock tree stopped at its buffer budget with 37,099
+- (d) Hold repair after the clock tree stopped at its buffer budget with 37,099
   buffers. The clock tree left the leaf wires to the port-fed flops on the die
   edge unbuffered (519 ps of skew at WC), so 132 hold endpoints at BC remained
   (worst -148 ps on placement parasitics) with no setup violation. Global
   routing then stopped with an overflow of 20, all in the 4 um channel where two
   RAM macros face each other with their pin edges.
-- (g) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
+- (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
-- (h) Laid out at 2% utilization, where the 308 um die held every pin. Its path
+- (f) Laid out at 2% utilization, where the 308 um die held every pin. Its path
   from ``buf_t1`` to ``sol_wb_wdata`` has no register, so the port delays leave it
   894 ps and it needs 983 ps. The present setting (15%, pins on every track of
   M4, M5 and M7) has been checked through pin placement only.
@@ -651,6 +648,48 @@ reference pin at both corners after routing.
      - +1,568
      - +21
      - +176
+   * - ``ayb_presteer`` ``NUM_ELEM=1``
+     - WC
+     - 163 to 174
+     - +552
+     - +1,632
+     - +78
+     - +86
+   * - ``ayb_presteer`` ``NUM_ELEM=1``
+     - BC
+     - 92 to 98
+     - +1,257
+     - +1,723
+     - +21
+     - +26
+   * - ``ayb_ingest_align``
+     - WC
+     - 159 to 172
+     - +575
+     - +1,640
+     - +84
+     - +90
+   * - ``ayb_ingest_align``
+     - BC
+     - 91 to 98
+     - +1,246
+     - +1,731
+     - +21
+     - +28
+   * - ``ayb_solver_pivot`` from blocks
+     - WC
+     - 336 to 357
+     - +1,159
+     - +1,651
+     - +52
+     - +94
+   * - ``ayb_solver_pivot`` from blocks
+     - BC
+     - 202 to 216
+     - +1,473
+     - +1,738
+     - +9
+     - +29
 
 Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in ``syn/config.mk`` than the 40% default, so

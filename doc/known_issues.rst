@@ -160,13 +160,6 @@ Weaknesses
   and the whole-block figures predate it. The control alone maps to 1,372
   cells with +712 ps at the slow corner before placement, against 1,434 cells
   and +703 ps before the change (``make synth SYNTH_TOP=ayb_solver_ctrl``).
-* Two passing layouts (pre-steering at ``NUM_ELEM=1`` and the ingest alignment
-  line) ran before the port delays took the reference pin, pre-steering also
-  before hold repair moved to ``syn/pnr_hold.tcl``. The README marks them. Their
-  reruns waited for a small layout slot past the last planned small layout
-  start, were started after the write unit's run ended, and were still in
-  detailed routing when this revision's results were taken. The covariance MAC
-  was laid out again as a block and passes.
 * Port delays are referenced to one flop of the module, the first that the SDC
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
