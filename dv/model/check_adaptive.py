@@ -19,7 +19,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
 from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamModel,  # noqa: E402
-                              decode, first_after_reset, is_ram, is_shadow, parse_log, s16)
+                              decode, first_after_reset, is_ram, is_shadow, parse_log, read_lag,
+                              s16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -42,6 +43,9 @@ SWAP_DECIDE = 1
 SHADOW_BUSY = (2, 8)
 COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 COPY_LENGTH = 256  # a copy that starts in cycle k takes effect in k + 256
+# A beam's constraint RAM is busy with a copy from its first cycle up to the
+# cycle in which the commit takes effect, 257 cycles (APB access).
+COPY_BUSY = COPY_LENGTH + 1
 COPY_FROM_START = 4  # copy start after the start beat of a configuration point
 COPY_FROM_PHASE = 3  # and after the end of the write phase of the solve before
 # Cycles from an event to the first read that shows its INT_STATUS bit
@@ -114,6 +118,7 @@ TEST_CASES = {
     "adapt_commit_gap": "adapt_i3",
     "adapt_commit_point": "adapt_i3",
     "adapt_status_edges": "adapt_i3",
+    "adapt_interval_behind": "adapt_i3",
 }
 
 
@@ -138,6 +143,11 @@ BEAM_BASE = REG["AYB_REG_BEAM_BASE"]
 
 def access_mask(strb):
     return sum(0xFF << (8 * n) for n in range(4) if strb >> n & 1)
+
+
+def merge(old, data, strb):
+    mask = access_mask(strb)
+    return old & ~mask | data & mask
 
 
 def s6(value):
@@ -391,6 +401,7 @@ class Checker:
         self.beats = {}  # cycle -> (position, index)
         self.window = None
         self.next_start = None  # valid beats until the next window start
+        self.since_start = 0  # valid beats since the last start beat
         self.start_request = False
         self.solves = []
         self.win_end_latch = 0
@@ -399,6 +410,7 @@ class Checker:
         self.int_clears = []  # (cycle, mask)
         self.port_flags = PortFlags()
         self.pending_reads = []
+        self.ram_reads = []  # constraint RAM reads, checked with the epoch
         self.release = 0
 
     # ENGINE STATE
@@ -429,13 +441,15 @@ class Checker:
 
     # APB
     def apb_timing(self, cycle, access, release):
-        """Cycle in which an access is taken, against the bounds of its class.
+        """Cycle in which an access is taken, against the rules of APB access.
 
-        The streaming model predicts the exact cycle. Here a refused access and
-        a register access must be taken in their first access cycle, a shadow
-        write within its hold and a constraint RAM access after the clear. The
-        port opens in the second cycle out of reset, so an access whose first
-        access cycle is the first one is taken no earlier than the second.
+        A refused access and a register access are taken in their first access
+        cycle, a shadow write within its hold and a constraint RAM write in the
+        first cycle after the clear. A constraint RAM read also waits for the
+        commit copies of its beam, which are known only at the end of the
+        epoch, so it is checked there. The port opens in the second cycle out
+        of reset, so an access whose first access cycle is the first one is
+        taken no earlier than the second.
         """
         first = access["first"]
         waits = access["done"] - first
@@ -444,9 +458,11 @@ class Checker:
         opened = max(first, release + 1)
         earliest = latest = opened
         if not access["err"] and beam and is_ram(offset):
-            earliest = max(opened, release + RAM_CLEAR)
-            limit = WAITS_MAX["ram_write"] - 1 if access["write"] else WAITS_MAX["ram_read"] - 2
-            latest = max(earliest, first + limit)
+            earliest = latest = max(opened, release + RAM_CLEAR)
+            if not access["write"]:
+                self.ram_reads.append((cycle, access, opened))
+                self.figure_wait(waits)
+                return
         elif not access["err"] and beam and is_shadow(offset) and access["write"] \
                 and access["strb"]:
             latest = opened + WAITS_MAX["shadow"] - 1
@@ -455,6 +471,28 @@ class Checker:
                    f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
                    f"(first access cycle {first}, pslverr {access['err']}) taken in cycle "
                    f"{cycle} after {waits} wait states, expected in cycles {earliest} to {latest}")
+
+    def check_ram_reads(self, epoch):
+        """Constraint RAM reads, each taken in the first cycle in which its beam's
+        RAM is neither in the clear after reset nor in a commit copy."""
+        waits_seen = set()
+        for cycle, access, opened in epoch["ram_reads"]:
+            waits_seen.add(access["done"] - access["first"])
+            b = (access["addr"] & 0xFFFC) // BEAM_BASE - 1
+            copies = [c["start"] for c in epoch["beams"][b].commits if c["start"] is not None]
+            expected = ram_read_taken(opened, epoch["release"] + RAM_CLEAR, copies)
+            waits = access["done"] - access["first"]
+            lag = read_lag(access["addr"])
+            self.check(cycle == expected,
+                       f"read 0x{access['addr']:04x} (first access cycle {access['first']}) "
+                       f"completed after {waits} wait states, expected "
+                       f"{expected + lag - access['first']} (taken in cycle {expected}; clear "
+                       f"up to cycle {epoch['release'] + RAM_CLEAR - 1}, copies of beam {b} "
+                       f"from cycles {[k for k in copies if k + COPY_BUSY > opened][:2]})")
+        if waits_seen:
+            self.figure(f"{len(epoch['ram_reads'])} constraint RAM reads with "
+                        f"{sorted(waits_seen)[:6]}{' ...' if len(waits_seen) > 6 else ''} "
+                        f"wait states")
 
     def figure_wait(self, waits):
         self.wait_range = (min(self.wait_range[0], waits), max(self.wait_range[1], waits))
@@ -491,19 +529,19 @@ class Checker:
         elif addr == REG["AYB_REG_COUNTER_LO"] and access["strb"] == 0xF:
             self.counter = (self.counter_hold << 32 | data) & CNT_MASK
         elif addr == REG["AYB_REG_WIN_INTERVAL"]:
-            # A write moves the pending start, which stays counted from the
-            # previous start beat (Solve and result).
-            interval = data & 0x3FF
+            interval = merge(self.win_interval, data, access["strb"]) & 0x3FF
             if self.next_start is not None:
-                self.next_start += (interval - self.win_interval) * SNAP_PERIOD
-                self.check(self.next_start > 0, f"WIN_INTERVAL {interval} written in cycle "
-                           f"{cycle} puts the next start behind the beats already counted, "
-                           f"an outcome that the specification does not give")
+                target = start_count(self.since_start, interval)
+                if target != interval * SNAP_PERIOD:
+                    self.figure(f"WIN_INTERVAL {interval} written in cycle {cycle}, "
+                                f"{self.since_start} beats after the start beat: next start "
+                                f"at beat {target}")
+                self.next_start = target - self.since_start
             self.win_interval = interval
         elif addr == REG["AYB_REG_SWAP_OFFSET"]:
-            self.swap_offset = data & 0x7FFF
+            self.swap_offset = merge(self.swap_offset, data, access["strb"]) & 0x7FFF
         elif addr == REG["AYB_REG_LOADING"]:
-            self.loading = data
+            self.loading = merge(self.loading, data, access["strb"])
         elif REG["AYB_REG_ELEM_BASE"] <= addr < REG["AYB_REG_ELEM_BASE"] + 16 * 8:
             element = (addr - REG["AYB_REG_ELEM_BASE"]) // 8
             if addr & 4:
@@ -860,6 +898,7 @@ class Checker:
             self.start_window(cycle, position)
         elif self.next_start is not None:
             self.next_start -= 1
+            self.since_start += 1
             if self.next_start == 0:
                 self.start_window(cycle, position)
         window = self.window
@@ -889,6 +928,7 @@ class Checker:
         if all(s.aborted or s.done_cycle is not None and s.done_cycle <= cycle
                for s in self.solves if s is not solve):
             self.config_point(solve, cycle)
+        self.since_start = 0
         if self.run and not self.single:
             self.next_start = self.win_interval * SNAP_PERIOD
         else:
@@ -1030,6 +1070,8 @@ class Checker:
             "beats": self.beats,
             "solves": self.solves,
             "reads": self.pending_reads,
+            "ram_reads": self.ram_reads,
+            "release": self.release,
             "status": self.status_expect,
             "x": self.ingest.aligned(),
             "int_events": self.int_events,
@@ -1044,6 +1086,7 @@ class Checker:
         for b in range(2):
             self.check_outputs(b, epoch)
         self.check_reads(epoch)
+        self.check_ram_reads(epoch)
         for b, beam in enumerate(epoch["beams"]):
             for commit in beam.commits:
                 if commit["unstarted"]:
@@ -1440,6 +1483,40 @@ class Checker:
         live = flips[-1]["bank"] if flips else 0
         self.check((seen & 1) == live, f"beam {b} BEAM_STATUS read in cycle {cycle}: LIVE "
                    f"{seen & 1}, expected {live} from the swaps")
+
+
+def ram_read_taken(opened, clear_end, copies):
+    """Cycle in which a constraint RAM read is taken (APB access).
+
+    The read is taken in the first cycle from opened on that is at or after
+    clear_end and outside every copy of its beam, a copy that starts in cycle k
+    holding the RAM in cycles k to k + 256. The engine's own reads of the
+    committed copy never delay the host.
+    """
+    taken = max(opened, clear_end)
+    moved = True
+    while moved:
+        moved = False
+        for start in copies:
+            if start <= taken < start + COPY_BUSY:
+                taken = start + COPY_BUSY
+                moved = True
+    return taken
+
+
+def start_count(counted, interval):
+    """Valid beats from the previous start beat to the next one after a WIN_INTERVAL write.
+
+    counted is the count of the last valid beat before the cycle of the write,
+    the start beat counting 0. The write applies from the beat in its own cycle
+    (Solve and result), so a start at interval periods still comes if that count
+    is ahead. Otherwise the next start is the first later beat whose count is a
+    whole number of snapshot periods.
+    """
+    target = interval * SNAP_PERIOD
+    if target > counted:
+        return target
+    return (counted // SNAP_PERIOD + 1) * SNAP_PERIOD
 
 
 def commit_busy_rule(commit, cycle):

@@ -14,6 +14,7 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import check_adaptive as chk  # noqa: E402
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
 from ayb_model import fparith as fp  # noqa: E402
 
@@ -391,9 +392,54 @@ def test_solver(res):
               "dead element with loading solves")
 
 
+# CHECKER RULES
+# Cases worked by hand from the interface specification.
+
+
+def test_checker_rules(res):
+    period = chk.SNAP_PERIOD
+
+    # next window start after a WIN_INTERVAL write (Solve and result)
+    cases = [
+        (100, 563, 563 * period, "write during the window moves the start"),
+        (270 * period - 1, 270, 270 * period, "beat of the write is the start beat"),
+        (270 * period, 270, 271 * period, "start beat one beat before the write"),
+        (300 * period + 19, 270, 301 * period, "interval far below the count"),
+        (300 * period + 19, 300, 301 * period, "interval equal to the periods counted"),
+        (301 * period - 1, 290, 301 * period, "next whole period is the beat of the write"),
+        (17000, 280, 280 * period, "interval still ahead of the count"),
+    ]
+    for counted, interval, want, what in cases:
+        got = chk.start_count(counted, interval)
+        res.check(got == want, f"{what}: count {counted}, interval {interval} gives start "
+                  f"beat {got}, expected {want}")
+
+    # constraint RAM reads (APB access)
+    clear_end = 10 + 256
+    cases = [
+        (11, [], clear_end, "read in the clear after reset"),
+        (400, [], 400, "read with the RAM free"),
+        (400, [401], 400, "read in the cycle before a copy starts"),
+        (401, [401], 401 + 257, "read in the first cycle of a copy"),
+        (657, [401], 658, "read in the last cycle of a copy"),
+        (658, [401], 658, "read in the cycle in which the RAM is free again"),
+        (100, [clear_end], clear_end + 257, "copy that starts at the end of the clear"),
+        (500, [401, 658], 658 + 257, "copy that starts as the one before ends"),
+    ]
+    for opened, copies, want, what in cases:
+        got = chk.ram_read_taken(opened, clear_end, copies)
+        res.check(got == want, f"{what}: first access cycle {opened}, copies {copies}, taken "
+                  f"in {got}, expected {want}")
+
+    # byte merging of a register write with partial strobes
+    res.check(chk.merge(563, 0x0000_0110, 0b0001) & 0x3FF == 0x210,
+              "WIN_INTERVAL low byte merged onto 563")
+    res.check(chk.merge(28800, 0xFFFF_FFFF, 0) == 28800, "PSTRB 0000 changes nothing")
+
+
 def main():
     res = Results()
-    for test in (test_float, test_float_arrays, test_cov, test_solver):
+    for test in (test_float, test_float_arrays, test_cov, test_solver, test_checker_rules):
         try:
             test(res)
         except Exception:  # a crash is a failure, never a skip

@@ -467,6 +467,7 @@ module ayb_tb;
     `include "ayb_tb_control.svh"
     `include "ayb_tb_commit.svh"
     `include "ayb_tb_edges.svh"
+    `include "ayb_tb_interval.svh"
   endclass
 
   // MAIN

@@ -1,0 +1,108 @@
+// WIN_INTERVAL WRITTEN BEHIND THE COUNT
+// RUN with beam 0 adaptive alone and a zero swap offset. Three writes of
+// WIN_INTERVAL move the next window start, each between two window ends, and
+// the stream has no gaps, so a beat's count since the start beat is its cycle
+// less that of the start beat. The first write is taken in the cycle of the
+// beat that its new interval makes the start beat, the second one cycle after
+// it and the third 20 beats into a period past its interval. The interval is
+// raised again during each new window. Constraint RAMs of both beams are read
+// back to back after the first start beat, while the engine loads its
+// committed copies, and across a commit copy of beam 0 taken at the end of the
+// first solve.
+
+localparam int INTERVAL_HIGH = 563;
+localparam int INTERVAL_TOP = 1023;
+localparam int INTERVAL_LOW = 270;
+localparam int INTERVAL_FAR = 300;  // periods counted before the third write
+localparam int INTERVAL_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
+localparam int INTERVAL_COPY_START = 3;  // copy of a commit taken at a point, after the phase end
+
+// constraint RAM reads of both beams, back to back, up to cycle through
+task automatic interval_ram_reads(longint first, longint through);
+  int n = 0;
+  meet_before(first);
+  while (cycle < through) begin
+    if (n % 4 < 2) rd_only(beam_addr(n % 2, AYB_BEAM_CFG_C + 16'(4 * (n % 256))));
+    else rd_only(beam_addr(n % 2, AYB_BEAM_CFG_QW + 16'(4 * (n % 64))));
+    n++;
+  end
+  measure($sformatf("%0d constraint RAM reads in cycles %0d to %0d", n, first, cycle));
+endtask
+
+// INT_STATUS just before WINDOW_END reads set, then WIN_END
+task automatic interval_end_reads(longint end_beat);
+  meet_write(end_beat - 100, AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
+  gap_read(end_beat + 2, AYB_REG_INT_STATUS);
+  rd_only(AYB_REG_WIN_END_LO);
+  rd_only(AYB_REG_WIN_END_HI);
+  rd_only(AYB_REG_INT_STATUS);
+endtask
+
+task automatic interval_write(longint taken, int interval, longint start, longint next_start);
+  meet_write(taken, AYB_REG_WIN_INTERVAL, 32'(interval));
+  measure($sformatf(
+          "WIN_INTERVAL %0d taken in cycle %0d, beat %0d after the start beat in cycle %0d, next start beat expected in cycle %0d",
+          interval,
+          taken,
+          taken - start,
+          start,
+          next_start
+          ));
+endtask
+
+task automatic test_adapt_interval_behind();
+  longint start[4];
+  longint end_beat;
+  longint copy_start;
+  max_cycles = 90000;
+  adapt_setup("adapt_i3", "main", 2'b01, 0, INTERVAL_HIGH);
+  meet_engine_start(1'b1);
+  start[0] = meet_start;
+  interval_ram_reads(start[0] + 5, start[0] + 700);
+
+  // beam 0 commit, taken at the end of the first solve
+  adapt_config("k2", 0);
+  meet_write(start[0] + 3000, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  interval_end_reads(start[0] + MEET_END_BEATS);
+
+  // written in the cycle of the beat that becomes the start beat
+  start[1] = start[0] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW);
+  interval_write(start[1], INTERVAL_LOW, start[0], start[1]);
+  meet_write(start[1] + 1000, AYB_REG_WIN_INTERVAL, 32'(INTERVAL_HIGH));
+
+  // copy of the commit and load of the second solve
+  copy_start = start[0] + MEET_END_BEATS + INTERVAL_PHASE_END + INTERVAL_COPY_START;
+  interval_ram_reads(copy_start - 30, copy_start + 900);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  rd_only(beam_addr(0, AYB_BEAM_STATUS));
+  interval_end_reads(start[1] + MEET_END_BEATS);
+
+  // written one beat after the start beat that the new interval gives
+  start[2] = start[1] + longint'(AYB_SNAP_PERIOD * (INTERVAL_LOW + 1));
+  interval_write(start[1] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW) + 1, INTERVAL_LOW, start[1],
+                 start[2]);
+  meet_write(start[2] + 1000, AYB_REG_WIN_INTERVAL, 32'(INTERVAL_TOP));
+  interval_end_reads(start[2] + MEET_END_BEATS);
+
+  // written 20 beats into the period after the one counted
+  start[3] = start[2] + longint'(AYB_SNAP_PERIOD * (INTERVAL_FAR + 1));
+  interval_write(start[2] + longint'(AYB_SNAP_PERIOD * INTERVAL_FAR) + 20, INTERVAL_LOW, start[2],
+                 start[3]);
+  end_beat = start[3] + MEET_END_BEATS;
+  interval_end_reads(end_beat);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  rd_only(beam_addr(0, AYB_BEAM_STATUS));
+  adapt_stop();
+  tick(100);
+  rd_only(AYB_REG_INT_STATUS);
+endtask
+
+task automatic run_interval_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "adapt_interval_behind": test_adapt_interval_behind();
+    default: known = 1'b0;
+  endcase
+endtask
