@@ -1961,6 +1961,96 @@ from 250 to 260 cycles after an idle commit).
        ABORT_DONE read set in their first cycle. SOLVE_CYCLES reads 0 in the
        cycle in which the first write phase ends
 
+WIN_INTERVAL behind the count and constraint RAM wait states
+------------------------------------------------------------
+
+Checker rules
+~~~~~~~~~~~~~
+
+Two rules of the interface specification were left open by the adaptive
+checker. It now holds both exactly.
+
+* WIN_INTERVAL (*Solve and result*). A write taken in cycle t applies from the
+  beat on the lane ports in t. With n the count of the last valid beat before t,
+  the start beat counting 0, the next start is the beat whose count is 64 times
+  the new interval if that is more than n. Otherwise it is the first beat from t
+  on whose count is a whole number of snapshot periods. The checker used to fail
+  a run that made such a write. WIN_INTERVAL, SWAP_OFFSET and LOADING now also
+  take a partial PSTRB write as the byte merge of *APB access*.
+* Constraint RAM wait states (*APB access*). An accepted write to CFG_C or
+  CFG_QW is taken in its first access cycle after the clear after reset (the
+  first 256 cycles out of reset), never later. A read is taken in the first
+  access cycle in which its beam's RAM is neither in that clear nor in a commit
+  copy, which holds the RAM in cycles k to k + 256 for a copy that starts in k,
+  with k from the commit rules that the checker already holds for COMMIT_BUSY.
+  Reads are compared when the epoch ends, because a later abort can still move
+  a copy start. Both models used to accept any read wait up to 515 and the
+  adaptive checker any write wait up to 257, so a wait that the engine's own
+  reads of the committed copies caused went unseen.
+
+``make test-model-adaptive`` checks both rules on cases worked by hand from the
+specification (``test_checker_rules``): the start beat for a write in the cycle
+of the start beat, one beat after it, at and below the periods counted, and a
+read in the clear, before, in and after a copy, and behind two copies in a row.
+The streaming model keeps its bounds.
+
+Test
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``adapt_interval_behind``
+     - 1
+     - scenario ``adapt_i3`` with beam 0 adaptive alone, a zero swap offset and
+       RUN at interval 563. WIN_INTERVAL 270 is written three times between two
+       window ends: in the cycle of the beat that 270 periods make the start
+       beat, one beat after that beat, and 20 beats into the 301st period after
+       the interval was raised to 1023. The interval is raised to 563 and then
+       1023, 1,000 cycles into the first two new windows. CFG_C and CFG_QW of both beams are read back
+       to back for 700 cycles after the first start beat, while the engine loads
+       its committed copies, and from 30 cycles before to 900 cycles after the
+       start of a copy of beam 0, which commits a new set during the first
+       window. INT_STATUS, WIN_END_LO and WIN_END_HI are read after each window
+       end, and RUN is cleared after the fourth
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build TB_JOBS=2`` and ran the new test
+with ``dv/tb/run_tests.py``. Because the checker changed, we also ran every other
+``adapt_*`` entry of ``TB_TESTS`` and ``int_engine`` on seed 1 with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - ``adapt_interval_behind``
+     - passes with 1,555 checks in 73,194 cycles, 21 s of wall time for
+       simulation and check. The windows start 17,280, 17,344 and 19,264 beats
+       after the start before, as the rule gives, and the WIN_END reads and the
+       results of the three solves agree with those starts. Of 343 constraint
+       RAM reads, 342 took 2 wait states, also while the engine loaded its
+       committed copies, and the one that met the copy took 257
+   * - other adaptive entries
+     - 47 runs, all pass with no KNOWN check, in 17 minutes with two jobs and
+       1,542 s of CPU time. Only ``adapt_fallback_qw``, ``adapt_commit_rules``
+       and ``adapt_partial_update`` read the constraint RAMs (16 reads, each
+       with 2 wait states)
+   * - altered checkers
+     - copies of the checker kept outside the repository, run on the log of
+       ``adapt_interval_behind``. A copy that held the RAM for 256 or 258
+       cycles, or that let a copy delay no read, gave one miss each. A copy
+       that started the window one period later gave 11 misses, one that
+       counted the beat of the write as already passed 7, and one that started
+       the window at the first beat after a write behind the count 9
+
 Covariance estimator unit test
 ------------------------------
 
