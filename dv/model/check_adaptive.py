@@ -35,13 +35,13 @@ CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
 SNAP_PERIOD = 64
 WIN_SNAPS = 256
-STATE_WINDOW = 3  # clocks around a window end in which WIN_END reads are not compared
+WIN_END_FROM = 2  # window-end beat to the first WIN_END_LO read of its index
+READOUT_LAST = 403  # window-end beat to the last read-out cycle, where a deferred start may come
 # A swap beat in cycle s is decided in s + 1, and a shadow write taken then still
 # lands in the bank that goes live (Ownership of the shadow). Reads see the new
 # roles from s + 2, and SHADOW_BUSY reads high from s + 2 to s + 8.
 SWAP_DECIDE = 1
 SHADOW_BUSY = (2, 8)
-COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 COPY_LENGTH = 256  # a copy that starts in cycle k takes effect in k + 256
 # A beam's constraint RAM is busy with a copy from its first cycle up to the
 # cycle in which the commit takes effect, 257 cycles (APB access).
@@ -51,7 +51,7 @@ COPY_FROM_PHASE = 3  # and after the end of the write phase of the solve before
 # Cycles from an event to the first read that shows its INT_STATUS bit
 # (Interrupts). The solve bits count from the end of the write phase.
 INT_FROM = {"SWAP": 3, "LATE": 3, "DISCARD": 3, "ARM_CANCEL": 3, "WINDOW_END": 3,
-            "ABORT_DONE": 4, "COMMIT": 2, "SOLVE": 2}
+            "ABORT_DONE": 4, "COMMIT": 2, "SOLVE": 2, "WINDOW_LATE": 3}
 STATUS_FROM = 1  # SOLVE_STATUS and SOLVE_CYCLES after the end of the write phase
 ABORT_STATUS = (2, 3)  # registers and bits after an abort before the phase ends
 AUTO_FROM = 3  # AUTO of a taking-part beam reads set from c + 3
@@ -247,7 +247,6 @@ class BeamState:
         self.pending = Config()
         self.committed = Config()
         self.commit_wait = None  # request cycle of a commit waiting for its point
-        self.commit_done = []  # cycles at which commits took effect
         self.commits = []  # every accepted commit: request, taken and idle cycles
         self.arm_hi = 0
         self.armed = None
@@ -403,6 +402,7 @@ class Checker:
         self.next_start = None  # valid beats until the next window start
         self.since_start = 0  # valid beats since the last start beat
         self.start_request = False
+        self.start_passed = False  # a valid beat passed over by a deferred start
         self.solves = []
         self.win_end_latch = 0
         self.status_expect = []  # finished solves
@@ -558,6 +558,7 @@ class Checker:
         self.window = None
         self.next_start = None
         self.start_request = False
+        self.start_passed = False
         self.single = False
         self.run_due = False
         for solve in self.solves:
@@ -633,7 +634,6 @@ class Checker:
             self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, None, commit=commit)
         beam.committed = beam.pending.copy()
         beam.commit_wait = None
-        beam.commit_done.append(start + COPY_LENGTH)
 
     def mark(self, b, cycle):
         beam = self.beams[b]
@@ -697,7 +697,6 @@ class Checker:
                        REG["AYB_BEAM_CFG_TTD_HI"])
         is_cfg = offset in cfg_offsets or offset >= REG["AYB_BEAM_CFG_QW"] or \
             REG["AYB_BEAM_CFG_F"] <= offset < REG["AYB_BEAM_CFG_F"] + 16
-        busy_open = any(abs(cycle - c) <= COMMIT_WINDOW for c in beam.commit_done[-2:])
 
         if offset == REG["AYB_BEAM_CTRL"]:
             if err:
@@ -758,14 +757,18 @@ class Checker:
             self.mark(b, cycle)
             return
         if offset == REG["AYB_BEAM_CFG_COMMIT"]:
-            if not (full and data & 1):
+            privileged = access["prot"] & 1
+            if full and privileged and not data & 1:
+                self.check(err == 0, f"cycle {cycle}: write of 0 to CFG_COMMIT of beam {b} "
+                           f"pslverr {err}")
+            if not (full and privileged and data & 1):
                 return
-            refuse = not ttd_equal(beam.pending.ttd) or beam.commit_wait is not None
-            if not busy_open:
-                self.check(err == int(refuse),
-                           f"cycle {cycle}: commit of beam {b} (pending TTD equal "
-                           f"{ttd_equal(beam.pending.ttd)}, waiting {beam.commit_wait is not None})"
-                           f" pslverr {err}")
+            # A commit while COMMIT_BUSY is refused, and the earlier one keeps its copy.
+            busy = bool(beam.commits) and commit_busy_rule(beam.commits[-1], cycle)
+            refuse = commit_refused(ttd_equal(beam.pending.ttd), beam.commits, cycle)
+            self.check(err == int(refuse),
+                       f"cycle {cycle}: commit of beam {b} (pending TTD equal "
+                       f"{ttd_equal(beam.pending.ttd)}, COMMIT_BUSY {int(busy)}) pslverr {err}")
             if err:
                 return
             beam.commits.append({"request": cycle, "taken": None, "start": None, "point": False,
@@ -894,7 +897,12 @@ class Checker:
                            f" clocks after the window end, limit {ADAPT_LIMIT}")
 
     def window_beat(self, cycle, position, index):
-        if self.start_request:
+        if self.start_request and self.readout_busy(cycle):
+            self.start_passed = True
+        elif self.start_request:
+            if self.start_passed:
+                self.event(REG["AYB_INT_WINDOW_LATE"], cycle + INT_FROM["WINDOW_LATE"])
+                self.figure(f"window start deferred to the beat in cycle {cycle}")
             self.start_window(cycle, position)
         elif self.next_start is not None:
             self.next_start -= 1
@@ -918,8 +926,17 @@ class Checker:
                 self.single = False
                 self.next_start = None
 
+    def readout_busy(self, cycle):
+        """A window or its read-out is in flight, so no window starts in cycle
+        (Windows and snapshots). An abort stops both."""
+        if self.window is not None:
+            return True
+        ends = [s.end_cycle for s in self.solves if not s.aborted and s.end_cycle is not None]
+        return not readout_over(cycle, ends)
+
     def start_window(self, cycle, position):
         solve = Solve(len(self.solves_all), cycle, position)
+        self.start_passed = False
         self.solves.append(solve)
         self.solves_all.append(solve)
         self.window = solve
@@ -1243,6 +1260,7 @@ class Checker:
     def check_reads(self, epoch):
         status = epoch["status"]
         solves = [s for s in epoch["solves"] if s.end_cycle is not None]
+        win_end_high = 0  # bits 47:32 latched by a WIN_END_LO read
         for cycle, addr, access in epoch["reads"]:
             seen = access["rdata"]
             if addr == REG["AYB_REG_SOLVE_STATUS"]:
@@ -1255,12 +1273,14 @@ class Checker:
                 done = [s for s in finished if status_from(s) <= cycle]
                 self.check_solve_cycles(cycle, seen, done[-1] if done else None)
             elif addr == REG["AYB_REG_WIN_END_LO"]:
-                ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
-                if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
-                    continue
-                expected = ended[-1].end_index & 0xFFFFFFFF if ended else 0
-                self.check(seen == expected, f"WIN_END_LO read in cycle {cycle}: 0x{seen:08x}, "
-                           f"expected 0x{expected:08x}")
+                index = win_end_index([(s.end_cycle, s.end_index) for s in solves], cycle)
+                win_end_high = index >> 32
+                self.check(seen == index & 0xFFFFFFFF, f"WIN_END_LO read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected 0x{index & 0xFFFFFFFF:08x}")
+            elif addr == REG["AYB_REG_WIN_END_HI"]:
+                self.check(seen == win_end_high, f"WIN_END_HI read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected 0x{win_end_high:04x} from the last WIN_END_LO "
+                           f"read")
             elif addr == REG["AYB_REG_INT_STATUS"]:
                 self.check_int_status(cycle, seen, epoch)
                 self.check_port_bits(cycle, seen, epoch)
@@ -1381,13 +1401,14 @@ class Checker:
     def check_int_status(self, cycle, seen, epoch):
         """Engine status bits against the cycle from which each event shows.
 
-        The swap, late and discard bits are checked even without an event,
-        because every swap and every discard comes from the model. A write of 1
+        The swap, late, discard and WINDOW_LATE bits are checked even without
+        an event, because every swap, discard and deferred start comes from the
+        model. A write of 1
         taken in or after the cycle from which an event shows clears it, and one
         taken earlier does not.
         """
         always = {REG[f"AYB_INT_BEAM0_{name}"] + b for name in ("SWAP", "LATE", "DISCARD")
-                  for b in range(2)}
+                  for b in range(2)} | {REG["AYB_INT_WINDOW_LATE"]}
         events = {}
         for event in epoch["int_events"]:
             events.setdefault(event["bit"], []).append(event_from(event))
@@ -1517,6 +1538,24 @@ def start_count(counted, interval):
     if target > counted:
         return target
     return (counted // SNAP_PERIOD + 1) * SNAP_PERIOD
+
+
+def commit_refused(ttd_ok, commits, cycle):
+    """A commit request in cycle is refused for unequal pending TTD values or
+    while the beam's COMMIT_BUSY is set by the last accepted commit."""
+    return not ttd_ok or bool(commits) and bool(commit_busy_rule(commits[-1], cycle))
+
+
+def win_end_index(ends, cycle):
+    """Index that a WIN_END_LO read in cycle returns, from (end beat cycle, index)
+    of every window end in order, 0 before the first."""
+    shown = [index for end_cycle, index in ends if end_cycle + WIN_END_FROM <= cycle]
+    return shown[-1] if shown else 0
+
+
+def readout_over(cycle, end_cycles):
+    """No read-out is in flight, so a window start can take the beat in cycle."""
+    return all(cycle >= end + READOUT_LAST for end in end_cycles)
 
 
 def commit_busy_rule(commit, cycle):

@@ -431,6 +431,34 @@ def test_checker_rules(res):
         res.check(got == want, f"{what}: first access cycle {opened}, copies {copies}, taken "
                   f"in {got}, expected {want}")
 
+    # commit requests (Beam configuration)
+    copied = {"request": 100, "start": 101}
+    waiting = {"request": 100, "start": None}
+    cases = [
+        (True, [], 50, False, "first commit"),
+        (False, [], 50, True, "unequal pending TTD values"),
+        (True, [waiting], 5000, True, "commit while an earlier one waits"),
+        (True, [copied], 101, True, "commit in the first cycle of the copy"),
+        (True, [copied], 101 + 256, True, "commit in the cycle the earlier one takes effect"),
+        (True, [copied], 101 + 257, False, "commit in the cycle after"),
+    ]
+    for ttd_ok, commits, cycle, want, what in cases:
+        got = chk.commit_refused(ttd_ok, commits, cycle)
+        res.check(got == want, f"{what}: refused {got}, expected {want}")
+
+    # WIN_END_LO next to a window end (Windows and snapshots)
+    ends = [(1000, 0x7FC0), (20000, 0x1_0000_06C0)]
+    cases = [(1001, 0), (1002, 0x7FC0), (20001, 0x7FC0), (20002, 0x1_0000_06C0)]
+    for cycle, want in cases:
+        got = chk.win_end_index(ends, cycle)
+        res.check(got == want, f"WIN_END read in cycle {cycle}: 0x{got:x}, expected 0x{want:x}")
+
+    # start behind a read-out (Windows and snapshots)
+    res.check(not chk.readout_over(1000 + 402, [1000]), "start in the last cycle but one "
+              "of the read-out")
+    res.check(chk.readout_over(1000 + 403, [1000]), "start in the last cycle of the read-out")
+    res.check(chk.readout_over(5, []), "start with no window before")
+
     # byte merging of a register write with partial strobes
     res.check(chk.merge(563, 0x0000_0110, 0b0001) & 0x3FF == 0x210,
               "WIN_INTERVAL low byte merged onto 563")

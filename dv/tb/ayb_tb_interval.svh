@@ -8,7 +8,7 @@
 // raised again during each new window. Constraint RAMs of both beams are read
 // back to back after the first start beat, while the engine loads its
 // committed copies, and across a commit copy of beam 0 taken at the end of the
-// first solve.
+// first solve. WIN_END is read next to each window end.
 
 localparam int INTERVAL_HIGH = 563;
 localparam int INTERVAL_TOP = 1023;
@@ -29,10 +29,11 @@ task automatic interval_ram_reads(longint first, longint through);
   measure($sformatf("%0d constraint RAM reads in cycles %0d to %0d", n, first, cycle));
 endtask
 
-// INT_STATUS just before WINDOW_END reads set, then WIN_END
-task automatic interval_end_reads(longint end_beat);
+// WIN_END read in the cycle before the new index shows, or in the first cycle that shows it
+task automatic interval_end_reads(longint end_beat, bit first_new);
   meet_write(end_beat - 100, AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
-  gap_read(end_beat + 2, AYB_REG_INT_STATUS);
+  gap_read(end_beat + (first_new ? 2 : 1), AYB_REG_WIN_END_LO);
+  rd_only(AYB_REG_WIN_END_HI);
   rd_only(AYB_REG_WIN_END_LO);
   rd_only(AYB_REG_WIN_END_HI);
   rd_only(AYB_REG_INT_STATUS);
@@ -63,7 +64,7 @@ task automatic test_adapt_interval_behind();
   // beam 0 commit, taken at the end of the first solve
   adapt_config("k2", 0);
   meet_write(start[0] + 3000, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
-  interval_end_reads(start[0] + MEET_END_BEATS);
+  interval_end_reads(start[0] + MEET_END_BEATS, 1'b0);
 
   // written in the cycle of the beat that becomes the start beat
   start[1] = start[0] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW);
@@ -76,21 +77,21 @@ task automatic test_adapt_interval_behind();
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
   rd_only(beam_addr(0, AYB_BEAM_STATUS));
-  interval_end_reads(start[1] + MEET_END_BEATS);
+  interval_end_reads(start[1] + MEET_END_BEATS, 1'b1);
 
   // written one beat after the start beat that the new interval gives
   start[2] = start[1] + longint'(AYB_SNAP_PERIOD * (INTERVAL_LOW + 1));
   interval_write(start[1] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW) + 1, INTERVAL_LOW, start[1],
                  start[2]);
   meet_write(start[2] + 1000, AYB_REG_WIN_INTERVAL, 32'(INTERVAL_TOP));
-  interval_end_reads(start[2] + MEET_END_BEATS);
+  interval_end_reads(start[2] + MEET_END_BEATS, 1'b0);
 
   // written 20 beats into the period after the one counted
   start[3] = start[2] + longint'(AYB_SNAP_PERIOD * (INTERVAL_FAR + 1));
   interval_write(start[2] + longint'(AYB_SNAP_PERIOD * INTERVAL_FAR) + 20, INTERVAL_LOW, start[2],
                  start[3]);
   end_beat = start[3] + MEET_END_BEATS;
-  interval_end_reads(end_beat);
+  interval_end_reads(end_beat, 1'b1);
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
   rd_only(beam_addr(0, AYB_BEAM_STATUS));

@@ -7,10 +7,7 @@ localparam int REG_SOLVE_CYCLES_NONE = 13106;  // specified for no beam taking p
 localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
-// The read-out starts 142 cycles after the window-end beat (Solve and result)
-// and its phase takes 265 clocks (Weight solver, section Schedule).
-localparam int REG_READOUT_START = 142;
-localparam int REG_READOUT_CLOCKS = 265;
+localparam int REG_READOUT_LAST = 403;  // window-end beat to the last read-out cycle
 localparam int REG_LATE_FROM = 3;  // start beat to WINDOW_LATE read set
 localparam int REG_POLL_GAP = 32;
 localparam int REG_WAITS = 1;  // register write, register read, refused access
@@ -1038,15 +1035,11 @@ task automatic test_int_engine();
              late_start,
              run_taken
              ));
-  reg_expect(
-      late_start >= reg_end_cycle + REG_READOUT_START + 1 &&
-                 late_start <= reg_end_cycle + REG_READOUT_START + REG_READOUT_CLOCKS,
-      $sformatf(
-      "deferred start beat %0d cycles after the window-end beat, expected %0d to %0d",
-      late_start - reg_end_cycle,
-      REG_READOUT_START + 1,
-      REG_READOUT_START + REG_READOUT_CLOCKS
-      ));
+  reg_expect(late_start == reg_end_cycle + REG_READOUT_LAST, $sformatf(
+             "deferred start beat %0d cycles after the window-end beat, expected %0d",
+             late_start - reg_end_cycle,
+             REG_READOUT_LAST
+             ));
   reg_expect(clear_taken < late_start + REG_LATE_FROM && late_taken >= late_start + REG_LATE_FROM,
              $sformatf(
              "WINDOW_LATE read clear in cycle %0d and set in cycle %0d, start beat in cycle %0d",
