@@ -8,7 +8,9 @@
 // raised again during each new window. Constraint RAMs of both beams are read
 // back to back after the first start beat, while the engine loads its
 // committed copies, and across a commit copy of beam 0 taken at the end of the
-// first solve. WIN_END is read next to each window end.
+// first solve. Beam 0 commits again during the next two windows, and further
+// commits are requested in the middle and the last cycle of the second copy
+// and in the cycle after the third. WIN_END is read next to each window end.
 
 localparam int INTERVAL_HIGH = 563;
 localparam int INTERVAL_TOP = 1023;
@@ -16,6 +18,7 @@ localparam int INTERVAL_LOW = 270;
 localparam int INTERVAL_FAR = 300;  // periods counted before the third write
 localparam int INTERVAL_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
 localparam int INTERVAL_COPY_START = 3;  // copy of a commit taken at a point, after the phase end
+localparam int INTERVAL_COPY_LENGTH = 256;  // copy start to the cycle in which the commit takes effect
 
 // constraint RAM reads of both beams, back to back, up to cycle through
 task automatic interval_ram_reads(longint first, longint through);
@@ -77,6 +80,8 @@ task automatic test_adapt_interval_behind();
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
   rd_only(beam_addr(0, AYB_BEAM_STATUS));
+  adapt_config("k3", 0);
+  meet_write(copy_start + 2500, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   interval_end_reads(start[1] + MEET_END_BEATS, 1'b1);
 
   // written one beat after the start beat that the new interval gives
@@ -84,13 +89,25 @@ task automatic test_adapt_interval_behind();
   interval_write(start[1] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW) + 1, INTERVAL_LOW, start[1],
                  start[2]);
   meet_write(start[2] + 1000, AYB_REG_WIN_INTERVAL, 32'(INTERVAL_TOP));
+
+  // commits while the second copy runs, then the load of the third solve
+  copy_start = start[1] + MEET_END_BEATS + INTERVAL_PHASE_END + INTERVAL_COPY_START;
+  meet_write(copy_start + 100, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  meet_write(copy_start + INTERVAL_COPY_LENGTH, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+  interval_ram_reads(copy_start + INTERVAL_COPY_LENGTH + 6, copy_start + 800);
+  adapt_config("main", 0);
+  meet_write(copy_start + 3000, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   interval_end_reads(start[2] + MEET_END_BEATS, 1'b0);
 
   // written 20 beats into the period after the one counted
   start[3] = start[2] + longint'(AYB_SNAP_PERIOD * (INTERVAL_FAR + 1));
   interval_write(start[2] + longint'(AYB_SNAP_PERIOD * INTERVAL_FAR) + 20, INTERVAL_LOW, start[2],
                  start[3]);
-  end_beat = start[3] + MEET_END_BEATS;
+  end_beat   = start[3] + MEET_END_BEATS;
+
+  // commit in the cycle after the third copy ends
+  copy_start = start[2] + MEET_END_BEATS + INTERVAL_PHASE_END + INTERVAL_COPY_START;
+  meet_write(copy_start + INTERVAL_COPY_LENGTH + 1, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   interval_end_reads(end_beat, 1'b1);
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
