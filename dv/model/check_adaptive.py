@@ -59,6 +59,9 @@ AUTO_FROM = 3  # AUTO of a taking-part beam reads set from c + 3
 # taken up to these cycles count for the window (Solve and result).
 TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
 READOUT_START = 142  # LOADING
+# ENGINE_STATUS: WINDOW from the start beat and SOLVE from the window-end beat
+ENGINE_WINDOW_FROM = 2
+ENGINE_SOLVE_FROM = 3
 
 # Clocks from a port event to the first read that shows its status bit
 # (Interrupts): a partial beat in cycle c, a saturating ingest sample of the
@@ -409,6 +412,7 @@ class Checker:
         self.int_events = []
         self.int_clears = []  # (cycle, mask)
         self.port_flags = PortFlags()
+        self.aborts = []
         self.pending_reads = []
         self.ram_reads = []  # constraint RAM reads, checked with the epoch
         self.release = 0
@@ -551,6 +555,7 @@ class Checker:
 
     def abort(self, cycle):
         self.event(REG["AYB_INT_ABORT_DONE"], cycle + INT_FROM["ABORT_DONE"])
+        self.aborts.append(cycle)
         # A window cut before its end has no solve, and the configuration point
         # of the next window must not wait for it.
         if self.window is not None:
@@ -1094,6 +1099,7 @@ class Checker:
             "int_events": self.int_events,
             "int_clears": self.int_clears,
             "port_flags": self.port_flags,
+            "aborts": self.aborts,
         }
 
     # CHECKS
@@ -1281,6 +1287,10 @@ class Checker:
                 self.check(seen == win_end_high, f"WIN_END_HI read in cycle {cycle}: "
                            f"0x{seen:08x}, expected 0x{win_end_high:04x} from the last WIN_END_LO "
                            f"read")
+            elif addr == REG["AYB_REG_ENGINE_STATUS"]:
+                expected = engine_status(epoch["solves"], epoch["aborts"], cycle)
+                self.check(seen == expected, f"ENGINE_STATUS read in cycle {cycle}: 0x{seen:x}, "
+                           f"expected 0x{expected:x}")
             elif addr == REG["AYB_REG_INT_STATUS"]:
                 self.check_int_status(cycle, seen, epoch)
                 self.check_port_bits(cycle, seen, epoch)
@@ -1538,6 +1548,38 @@ def start_count(counted, interval):
     if target > counted:
         return target
     return (counted // SNAP_PERIOD + 1) * SNAP_PERIOD
+
+
+def engine_status(solves, aborts, cycle):
+    """ENGINE_STATUS that a read in cycle returns (Global block).
+
+    With the start beat in s and the window-end beat in c, WINDOW reads 1 from
+    s + 2 to c + 141, READOUT from c + 142 to c + 403, SOLVE from c + 3 to the
+    cycle before the solve ends and WRITE from the start of the write phase to
+    two cycles before its end. After an abort in t every field reads 0 from
+    t + 2 until the next window starts.
+    """
+    value = 0
+    for solve in solves:
+        last = min((a + 1 for a in aborts if a >= solve.start_cycle), default=None)
+        spans = []
+        end = solve.end_cycle
+        spans.append((0, solve.start_cycle + ENGINE_WINDOW_FROM,
+                      None if end is None else end + READOUT_START - 1))
+        if end is not None:
+            spans.append((1, end + READOUT_START, end + READOUT_LAST))
+            if solve.done_cycle is not None and not solve.aborted:
+                spans.append((2, end + ENGINE_SOLVE_FROM, solve.done_cycle - 1))
+            elif solve.aborted:
+                spans.append((2, end + ENGINE_SOLVE_FROM, None))
+            if solve.phase_end is not None:
+                spans.append((3, end + WRITE_PHASE, solve.phase_end - PHASE_TAIL))
+        for field, first, through in spans:
+            if last is not None:
+                through = last if through is None else min(through, last)
+            if first <= cycle and (through is None or cycle <= through):
+                value |= 1 << field
+    return value
 
 
 def commit_refused(ttd_ok, commits, cycle):

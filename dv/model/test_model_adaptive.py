@@ -459,6 +459,23 @@ def test_checker_rules(res):
     res.check(chk.readout_over(1000 + 403, [1000]), "start in the last cycle of the read-out")
     res.check(chk.readout_over(5, []), "start with no window before")
 
+    # ENGINE_STATUS of one solve of beam 0 alone (Global block)
+    solve = chk.Solve(0, 100, 0)
+    c = solve.end_cycle = 100 + 64 * 255
+    solve.end_participants = (0,)
+    solve.participants = [0]
+    solve.schedule()
+    cases = [(101, 0), (102, 1), (c + 2, 1), (c + 3, 5), (c + 141, 5), (c + 142, 6),
+             (c + 403, 6), (c + 404, 4), (c + 13100, 4), (c + 13101, 12), (c + 13164, 12),
+             (c + 13165, 8), (c + 13168, 8), (c + 13169, 0)]
+    for cycle, want in cases:
+        got = chk.engine_status([solve], [], cycle)
+        res.check(got == want, f"ENGINE_STATUS in c + {cycle - c}: 0x{got:x}, expected 0x{want:x}")
+    for cycle, want in ((c + 501, 4), (c + 502, 0)):
+        got = chk.engine_status([solve], [c + 500], cycle)
+        res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} after an abort in c + 500: "
+                  f"0x{got:x}, expected 0x{want:x}")
+
     # byte merging of a register write with partial strobes
     res.check(chk.merge(563, 0x0000_0110, 0b0001) & 0x3FF == 0x210,
               "WIN_INTERVAL low byte merged onto 563")

@@ -10,14 +10,17 @@
 // committed copies, and across a commit copy of beam 0 taken at the end of the
 // first solve. Beam 0 commits again during the next two windows, and further
 // commits are requested in the middle and the last cycle of the second copy
-// and in the cycle after the third. WIN_END is read next to each window end.
+// and in the cycle after the third. WIN_END is read next to each window end,
+// and ENGINE_STATUS on either side of the cycles in which its fields change.
 
 localparam int INTERVAL_HIGH = 563;
 localparam int INTERVAL_TOP = 1023;
 localparam int INTERVAL_LOW = 270;
 localparam int INTERVAL_FAR = 300;  // periods counted before the third write
 localparam int INTERVAL_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
+localparam int INTERVAL_WRITE_PHASE = 13101;  // window-end beat to the first cycle of the write phase
 localparam int INTERVAL_COPY_START = 3;  // copy of a commit taken at a point, after the phase end
+localparam logic [31:0] INTERVAL_PRESET_HIGH = 32'h0000_1234;
 localparam int INTERVAL_COPY_LENGTH = 256;  // copy start to the cycle in which the commit takes effect
 
 // constraint RAM reads of both beams, back to back, up to cycle through
@@ -68,41 +71,59 @@ task automatic test_adapt_interval_behind();
   adapt_config("k2", 0);
   meet_write(start[0] + 3000, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   interval_end_reads(start[0] + MEET_END_BEATS, 1'b0);
+  gap_read(start[0] + MEET_END_BEATS + 141, AYB_REG_ENGINE_STATUS);
+  gap_read(start[0] + MEET_END_BEATS + 403, AYB_REG_ENGINE_STATUS);
 
   // written in the cycle of the beat that becomes the start beat
   start[1] = start[0] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW);
   interval_write(start[1], INTERVAL_LOW, start[0], start[1]);
   meet_write(start[1] + 1000, AYB_REG_WIN_INTERVAL, 32'(INTERVAL_HIGH));
 
-  // copy of the commit and load of the second solve
-  copy_start = start[0] + MEET_END_BEATS + INTERVAL_PHASE_END + INTERVAL_COPY_START;
-  interval_ram_reads(copy_start - 30, copy_start + 900);
+  // end of the first solve, copy of the commit and load of the second solve
+  end_beat = start[0] + MEET_END_BEATS;
+  gap_read(end_beat + INTERVAL_WRITE_PHASE - 1, AYB_REG_ENGINE_STATUS);
+  gap_read(end_beat + MEET_SOLVE_BEAM0 - 1, AYB_REG_ENGINE_STATUS);
+  gap_read(end_beat + INTERVAL_PHASE_END - 2, AYB_REG_ENGINE_STATUS);
+  copy_start = end_beat + INTERVAL_PHASE_END + INTERVAL_COPY_START;
+  interval_ram_reads(copy_start - 2, copy_start + 900);
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
   rd_only(beam_addr(0, AYB_BEAM_STATUS));
   adapt_config("k3", 0);
   meet_write(copy_start + 2500, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   interval_end_reads(start[1] + MEET_END_BEATS, 1'b1);
+  gap_read(start[1] + MEET_END_BEATS + 142, AYB_REG_ENGINE_STATUS);
+  gap_read(start[1] + MEET_END_BEATS + 404, AYB_REG_ENGINE_STATUS);
 
   // written one beat after the start beat that the new interval gives
   start[2] = start[1] + longint'(AYB_SNAP_PERIOD * (INTERVAL_LOW + 1));
   interval_write(start[1] + longint'(AYB_SNAP_PERIOD * INTERVAL_LOW) + 1, INTERVAL_LOW, start[1],
                  start[2]);
+  gap_read(start[2] + 1, AYB_REG_ENGINE_STATUS);
   meet_write(start[2] + 1000, AYB_REG_WIN_INTERVAL, 32'(INTERVAL_TOP));
 
-  // commits while the second copy runs, then the load of the third solve
-  copy_start = start[1] + MEET_END_BEATS + INTERVAL_PHASE_END + INTERVAL_COPY_START;
+  // end of the second solve, commits while its copy runs, load of the third solve
+  end_beat = start[1] + MEET_END_BEATS;
+  gap_read(end_beat + INTERVAL_WRITE_PHASE, AYB_REG_ENGINE_STATUS);
+  gap_read(end_beat + MEET_SOLVE_BEAM0, AYB_REG_ENGINE_STATUS);
+  gap_read(end_beat + INTERVAL_PHASE_END - 1, AYB_REG_ENGINE_STATUS);
+  copy_start = end_beat + INTERVAL_PHASE_END + INTERVAL_COPY_START;
   meet_write(copy_start + 100, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   meet_write(copy_start + INTERVAL_COPY_LENGTH, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
   interval_ram_reads(copy_start + INTERVAL_COPY_LENGTH + 6, copy_start + 800);
   adapt_config("main", 0);
   meet_write(copy_start + 3000, beam_addr(0, AYB_BEAM_CFG_COMMIT), 32'h1);
+
+  // counter preset, so that WIN_END_HI changes at the next window end
+  wr(AYB_REG_COUNTER_HI, INTERVAL_PRESET_HIGH);
+  wr(AYB_REG_COUNTER_LO, 32'h0);
   interval_end_reads(start[2] + MEET_END_BEATS, 1'b0);
 
   // written 20 beats into the period after the one counted
   start[3] = start[2] + longint'(AYB_SNAP_PERIOD * (INTERVAL_FAR + 1));
   interval_write(start[2] + longint'(AYB_SNAP_PERIOD * INTERVAL_FAR) + 20, INTERVAL_LOW, start[2],
                  start[3]);
+  gap_read(start[3] + 2, AYB_REG_ENGINE_STATUS);
   end_beat   = start[3] + MEET_END_BEATS;
 
   // commit in the cycle after the third copy ends
