@@ -9,19 +9,7 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - check
-     - reason
-   * - ``make mutants-checkers`` row A15
-     - This target runs outside CI. Each of its rows is a deliberate test bug
-       that must make one named assertion fire. Row A15 shortens the sweep
-       drain, which breaks ``a_command_when_quiet`` in the same cycle as the
-       named ``a_pivot_holds_in_flight``, and the simulation stops at the first
-       failure, so the row counts as fired by another assertion. Row A20 shows
-       the pivot hold assertion firing alone.
+No check fails in this revision.
 
 Missed or unmeasured targets
 ----------------------------
@@ -236,6 +224,13 @@ Weaknesses
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).
+* A beam that clears ADAPTIVE after its last shadow write of a solve, but before
+  the write phase ends, can have its quiescent fallback live after its swap while
+  SOLVE_STATUS gives it cause 0 and BEAMb_FAULT stays clear, because the solver
+  control takes the reported beams in the cycle in which the status is taken
+  and the fallback was decided earlier. The interface specification states this
+  (*Solve and result*). Software that clears ADAPTIVE in those cycles must read
+  the live bank to know which weights it holds.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a
