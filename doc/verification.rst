@@ -1715,13 +1715,11 @@ that:
 * s is later than the cycle of the RUN write,
 * the last read that saw WINDOW_LATE clear was taken before s + 3 and the first
   that saw it set in s + 3 or later,
-* s lies 143 to 407 cycles after the window-end beat c of the single window.
-
-The interface specification does not give the cycle in which the read-out ends.
-The bounds come from the read-out start in c + 142 (*Solve and result*) and the
-265 clocks of the phase "read-out, conversion and loading" in *Weight solver*
-(section Schedule), which ends in c + 406. The exact beat is therefore not
-checked, only this range.
+* s is the beat in cycle c + 403, with c the window-end beat of the single
+  window. The read-out runs in cycles c + 142 to c + 403 (*Windows and
+  snapshots*), and a start deferred behind it takes the first valid beat from
+  c + 403 on. The check first allowed 143 to 407 cycles, while the
+  specification did not yet give the read-out cycles.
 
 Results
 ~~~~~~~
@@ -1959,14 +1957,16 @@ streaming entries were not rerun, and the streaming model keeps the bounds of
        ABORT_DONE read set in their first cycle. SOLVE_CYCLES reads 0 in the
        cycle in which the first write phase ends
 
-WIN_INTERVAL behind the count and constraint RAM wait states
-------------------------------------------------------------
+Rules closed in the adaptive checker
+------------------------------------
 
 Checker rules
 ~~~~~~~~~~~~~
 
-Two rules of the interface specification were left open by the adaptive
-checker. It now holds both exactly.
+The adaptive checker left six rules of the interface specification open or
+failed a run that reached them. It now holds each exactly, with the start beat
+of a window in cycle s, its window-end beat in cycle c and a commit copy
+starting in cycle k.
 
 * WIN_INTERVAL (*Solve and result*). A write taken in cycle t applies from the
   beat on the lane ports in t. With n the count of the last valid beat before t,
@@ -1979,18 +1979,44 @@ checker. It now holds both exactly.
   CFG_QW is taken in its first access cycle after the clear after reset (the
   first 256 cycles out of reset), never later. A read is taken in the first
   access cycle in which its beam's RAM is neither in that clear nor in a commit
-  copy, which holds the RAM in cycles k to k + 256 for a copy that starts in k,
-  with k from the commit rules that the checker already holds for COMMIT_BUSY.
-  Reads are compared when the epoch ends, because a later abort can still move
-  a copy start. Both models used to accept any read wait up to 515 and the
-  adaptive checker any write wait up to 257, so a wait that the engine's own
-  reads of the committed copies caused went unseen.
+  copy, which holds the RAM in cycles k to k + 256, with k from the commit rules
+  that the checker already holds for COMMIT_BUSY. Reads are compared when the
+  epoch ends, because a later abort can still move a copy start. Both models
+  used to accept any read wait up to 515 and the adaptive checker any write wait
+  up to 257, so a wait that the engine's own reads of the committed copies
+  caused went unseen.
+* WIN_END (*Windows and snapshots*). A WIN_END_LO read taken in c + 2 or later
+  returns the new index and one taken in c + 1 or earlier the previous one, and
+  WIN_END_HI returns bits 47:32 of the index that the last WIN_END_LO read
+  returned. WIN_END_LO was left open in cycles c to c + 4, and WIN_END_HI was
+  not compared.
+* Commit requests (*Beam configuration*). A commit is refused with PSLVERR
+  while the beam's COMMIT_BUSY is set, also while the copy of the earlier one
+  runs, so a request in k + 256 is refused and one in k + 257 accepted. A write
+  of 0 to CFG_COMMIT must be accepted. PSLVERR of a commit was not compared
+  within 450 cycles of an earlier commit taking effect.
+* Window start behind a read-out (*Windows and snapshots*). A start that would
+  take a valid beat while a window is in flight or before c + 403 takes the
+  first valid beat from c + 403 on, and WINDOW_LATE reads set from 3 cycles
+  after that beat if a valid beat was passed over. The checker used to start
+  the window at once. WINDOW_LATE is now compared in every INT_STATUS read, like
+  the swap bits. No adaptive test sets RUN while a single window or its
+  read-out is in flight, so this rule is reached only by ``int_engine``, whose
+  testbench now checks the deferred start beat in c + 403 exactly.
+* ENGINE_STATUS (*Registers*, global block). WINDOW reads 1 from s + 2 to
+  c + 141, READOUT from c + 142 to c + 403, SOLVE from c + 3 to the cycle before
+  the solve ends and WRITE from the first cycle of the write phase to the last
+  cycle of beam 1's slot, and every field reads 0 from two cycles after an
+  abort until the next window starts. ENGINE_STATUS was not compared.
 
-``make test-model-adaptive`` checks both rules on cases worked by hand from the
-specification (``test_checker_rules``): the start beat for a write in the cycle
-of the start beat, one beat after it, at and below the periods counted, and a
-read in the clear, before, in and after a copy, and behind two copies in a row.
-The streaming model keeps its bounds.
+``make test-model-adaptive`` checks these rules on cases worked by hand from
+the specification (``test_checker_rules``): the start beat for a write in the
+cycle of the start beat, one beat after it, at and below the periods counted, a
+read in the clear, before, in and after a copy and behind two copies in a row,
+commits while an earlier one waits and in k, k + 256 and k + 257, WIN_END in
+c + 1 and c + 2, a start in c + 402 and c + 403, and ENGINE_STATUS on both
+sides of each change of one solve and of an abort. The streaming model keeps
+its bounds.
 
 Test
 ~~~~
@@ -2009,19 +2035,36 @@ Test
        window ends: in the cycle of the beat that 270 periods make the start
        beat, one beat after that beat, and 20 beats into the 301st period after
        the interval was raised to 1023. The interval is raised to 563 and then
-       1023, 1,000 cycles into the first two new windows. CFG_C and CFG_QW of both beams are read back
-       to back for 700 cycles after the first start beat, while the engine loads
-       its committed copies, and from 30 cycles before to 900 cycles after the
-       start of a copy of beam 0, which commits a new set during the first
-       window. INT_STATUS, WIN_END_LO and WIN_END_HI are read after each window
-       end, and RUN is cleared after the fourth
+       to 1023, 1,000 cycles into the first two new windows. CFG_C and CFG_QW of
+       both beams are read back to back for 700 cycles after the first start
+       beat, while the engine loads its committed copies, from 30 cycles before
+       to 900 cycles after the start of the first copy of beam 0, and after the
+       second copy up to 800 cycles from its start. Beam 0 commits a new set
+       during each of the first three windows, so each copy starts three cycles
+       after the write phase of a solve. Further commits of beam 0 are requested
+       100 and 256 cycles after the second copy starts and 257 cycles after the
+       third starts. WIN_END_LO and WIN_END_HI are read twice after each window
+       end, from c + 1 after the first and third ends and from c + 2 after the
+       second and fourth. The counter is preset to 0x1234_0000_0000 before the
+       third end, so its pair of reads in c + 1 returns the previous index
+       while the new one has other high bits. ENGINE_STATUS is read on either
+       side of the cycles in which its fields change: s + 1 and s + 2,
+       c + 141, c + 142, c + 403 and c + 404, the cycle before the write phase
+       and its first cycle, the cycle before the solve ends and the cycle in
+       which it ends, and the last cycle of beam 1's slot and the cycle after it. RUN
+       is cleared after the fourth
 
 Results
 ~~~~~~~
 
-We built the testbench with ``make tb-build TB_JOBS=2`` and ran the new test
-with ``dv/tb/run_tests.py``. Because the checker changed, we also ran every other
-``adapt_*`` entry of ``TB_TESTS`` and ``int_engine`` on seed 1 with two jobs.
+We built the testbench with ``make tb-build TB_JOBS=2`` and ran
+``adapt_interval_behind`` and ``int_engine`` with ``dv/tb/run_tests.py``.
+Because the checker changed for every adaptive test, we also ran every other
+``adapt_*`` entry of ``TB_TESTS`` on seed 1 with two jobs, and then checked
+their port logs again with the final checker. Those runs used the testbench
+before this change, which drives these tests the same way, because only
+``adapt_interval_behind`` and ``int_engine`` changed. ``make
+test-model-adaptive`` passes.
 
 .. list-table::
    :header-rows: 1
@@ -2030,24 +2073,40 @@ with ``dv/tb/run_tests.py``. Because the checker changed, we also ran every othe
    * - item
      - result
    * - ``adapt_interval_behind``
-     - passes with 1,555 checks in 73,194 cycles, 21 s of wall time for
+     - passes with 2,261 checks in 73,197 cycles, in 31 s of wall time for
        simulation and check. The windows start 17,280, 17,344 and 19,264 beats
        after the start before, as the rule gives, and the WIN_END reads and the
-       results of the three solves agree with those starts. Of 343 constraint
-       RAM reads, 342 took 2 wait states, also while the engine loaded its
-       committed copies, and the one that met the copy took 257
+       results of the three solves agree with those starts. WIN_END_LO reads
+       the previous index in c + 1 and the new one in c + 2, and WIN_END_HI
+       follows the WIN_END_LO read before it across the preset. Of 472
+       constraint RAM reads, the one that met a copy waited for its end (252
+       wait states) and every other one took 2, also while the engine loaded
+       its committed copies. The commits 100 and 256 cycles into the second
+       copy are refused, and the one 257 cycles after the third copy starts is
+       accepted. All 12 ENGINE_STATUS reads agree with the table
+   * - ``int_engine``
+     - passes on seeds 1 and 2. The deferred start beat is in c + 403, with RUN
+       taken in c + 6, and WINDOW_LATE is first seen by the read taken in
+       c + 409
    * - other adaptive entries
-     - 47 runs, all pass with no KNOWN check, in 17 minutes with two jobs and
-       1,542 s of CPU time. Only ``adapt_fallback_qw``, ``adapt_commit_rules``
-       and ``adapt_partial_update`` read the constraint RAMs (16 reads, each
-       with 2 wait states)
+     - 46 runs, all pass with no KNOWN check. With the final checker their
+       logs give 992,813 checks in 828 s of CPU time. Only
+       ``adapt_fallback_qw``, ``adapt_commit_rules`` and
+       ``adapt_partial_update`` read the constraint RAMs (16 reads, each with 2
+       wait states). No other test requests a commit while COMMIT_BUSY is set
+       after an earlier commit has started its copy. ``adapt_abort``,
+       ``adapt_meet_abort_both``, ``adapt_meet_control`` and ``adapt_reset``
+       read ENGINE_STATUS 87 times, with SOLVE or WRITE set or 0
    * - altered checkers
-     - copies of the checker kept outside the repository, run on the log of
-       ``adapt_interval_behind``. A copy that held the RAM for 256 or 258
-       cycles, or that let a copy delay no read, gave one miss each. A copy
-       that started the window one period later gave 11 misses, one that
-       counted the beat of the write as already passed 7, and one that started
-       the window at the first beat after a write behind the count 9
+     - copies of the checker kept outside the repository, each with one rule
+       moved, run on the log of ``adapt_interval_behind``. Every copy gave at
+       least one miss: the RAM held for 256 or 258 cycles, no read delayed by
+       a copy, the window started one period later, the beat of the write
+       counted as passed, the window started at the first beat after a write
+       behind the count, WIN_END from c + 1 or c + 3, WIN_END_HI not latched,
+       COMMIT_BUSY up to k + 255 or k + 257, a commit refused only while an
+       earlier one waits, WINDOW from s + 1 or s + 3, READOUT up to c + 402 or
+       c + 404, SOLVE up to the end of the solve, and WRITE one cycle later
 
 Covariance estimator unit test
 ------------------------------

@@ -85,7 +85,7 @@ task automatic test_adapt_interval_behind();
   gap_read(end_beat + MEET_SOLVE_BEAM0 - 1, AYB_REG_ENGINE_STATUS);
   gap_read(end_beat + INTERVAL_PHASE_END - 2, AYB_REG_ENGINE_STATUS);
   copy_start = end_beat + INTERVAL_PHASE_END + INTERVAL_COPY_START;
-  interval_ram_reads(copy_start - 2, copy_start + 900);
+  interval_ram_reads(copy_start - 1, copy_start + 900);
   rd_only(AYB_REG_SOLVE_STATUS);
   rd_only(AYB_REG_SOLVE_CYCLES);
   rd_only(beam_addr(0, AYB_BEAM_STATUS));
