@@ -1998,11 +1998,13 @@ starting in cycle k.
 * Window start behind a read-out (*Windows and snapshots*). A start that would
   take a valid beat while a window is in flight or before c + 403 takes the
   first valid beat from c + 403 on, and WINDOW_LATE reads set from 3 cycles
-  after that beat if a valid beat was passed over. The checker used to start
-  the window at once. WINDOW_LATE is now compared in every INT_STATUS read, like
-  the swap bits. No adaptive test sets RUN while a single window or its
-  read-out is in flight, so this rule is reached only by ``int_engine``, whose
-  testbench now checks the deferred start beat in c + 403 exactly.
+  after that beat if a valid beat was passed over. An abort ends the read-out,
+  so a restart after one is not deferred. The checker used to start the window
+  at once. WINDOW_LATE is now compared in every INT_STATUS read, like the swap
+  bits. No adaptive test sets RUN while a single window or its read-out is in
+  flight, so no run reaches this rule of the checker. ``int_engine``, a
+  streaming test, does, and its testbench now checks the deferred start beat in
+  c + 403 exactly.
 * ENGINE_STATUS (*Registers*, global block). WINDOW reads 1 from s + 2 to
   c + 141, READOUT from c + 142 to c + 403, SOLVE from c + 3 to the cycle before
   the solve ends and WRITE from the first cycle of the write phase to the last
