@@ -5,7 +5,7 @@
 // less that of the start beat. The first write is taken in the cycle of the
 // beat that its new interval makes the start beat, the second one cycle after
 // it and the third 20 beats into a period past its interval. The interval is
-// raised again during each new window. Constraint RAMs of both beams are read
+// raised again during the first two new windows. Constraint RAMs of both beams are read
 // back to back after the first start beat, while the engine loads its
 // committed copies, and across a commit copy of beam 0 taken at the end of the
 // first solve. Beam 0 commits again during the next two windows, and further
