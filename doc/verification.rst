@@ -139,9 +139,8 @@ beat, so a setting written in cycle t acts on the beat of cycle t. It predicts:
 * PSLVERR and read data of every register the streaming path depends on, the
   sticky status bits and ``irq``.
 
-Some register fields change a few cycles after the port event that causes them,
-and the specification does not fix that delay. The model compares them only
-outside a window.
+Some register fields change a few cycles after the port event that causes them.
+The model holds them to the cycles that the specification gives.
 
 .. list-table::
    :header-rows: 1
@@ -150,14 +149,16 @@ outside a window.
    * - field
      - compared
    * - INT_STATUS and ELEM_SAT bits, ``irq``
-     - from 24 cycles after the event; a clear within 24 cycles of an event leaves
-       the bit open until the next event
+     - in every read, from the cycle in which *Interrupts* sets each bit (see
+       *Exact cycles in the streaming model*)
    * - BEAM_STATUS.LIVE and ARMED, LIVE and SHADOW registers
-     - except in the 3 cycles after a swap beat
+     - in every read, with the old roles and ARMED still set in the cycle
+       after the swap beat
    * - BEAM_STATUS.SHADOW_BUSY
-     - except from the swap beat to 10 cycles after it
+     - in every read, high from 2 to 8 cycles after each swap beat
    * - BEAM_STATUS.COMMIT_BUSY
-     - not until a read has shown it clear after a commit
+     - in every read after a commit taken before the engine has run; after a
+       later commit, not until a read has shown it clear
    * - COUNTER_LO
      - against the index of a beat in the cycle before the read is taken
    * - engine registers and engine INT_STATUS bits
@@ -179,11 +180,11 @@ cycle that the specification gives for the access:
   cycle s);
 * a CFG_QW or CFG_C write in the first access cycle after the clear of the
   constraint RAMs (256 cycles out of reset);
-* a CFG_QW or CFG_C read in the first access cycle after the clear, or, while a
-  commit of the beam may be copying, no later than the copy can end (520 cycles
-  after an idle commit, and within the 515 wait states of the specification once
-  the engine has run, because the model does not know when a waiting commit
-  starts).
+* a CFG_QW or CFG_C read in the first access cycle after the clear and outside
+  the copy of a commit of the beam (257 cycles from the copy start), or, once
+  the engine has run, no more than 257 cycles after its first access cycle
+  outside the clear, because the model does not know when a waiting commit
+  starts and a read waits for one copy at most.
 
 The port opens in the second cycle out of reset. For an access whose first
 access cycle is the first cycle out of reset, both models apply these rules from
@@ -1957,6 +1958,161 @@ streaming entries were not rerun, and the streaming model keeps the bounds of
        ABORT_DONE read set in their first cycle. SOLVE_CYCLES reads 0 in the
        cycle in which the first write phase ends
 
+Exact cycles in the streaming model
+-----------------------------------
+
+The streaming model used to leave every INT_STATUS and ELEM_SAT bit open for 24
+cycles after its event, COMMIT_BUSY open from 250 to 260 cycles after an idle
+commit, and the bank roles, ARMED and SHADOW_BUSY open for a few cycles around
+each swap. It now holds them to the cycles of the interface specification,
+with the same rules as the adaptive checker. These rules replace the sticky
+bit and commit rules in *Model additions* of *Register, interrupt and reset
+tests*:
+
+* Each event gives the first cycle in which its bit reads set, from the table
+  in *Interrupts*: a partial beat and a saturating ingest sample from the lane
+  beat, an output overflow from the output beat, SWAP and LATE from the swap
+  beat, ARM_CANCEL and ABORT_DONE from the write, and BEAMb_COMMIT from the
+  cycle in which the commit takes effect. The ELEM_SAT register follows
+  INT_STATUS.ELEM_SAT.
+* A clear taken before that cycle leaves the bit set, and one taken in it or
+  later removes the event. Every read is compared, also just after an event or
+  a clear.
+* ``irq`` in the completing cycle of each access must equal the OR of the
+  enabled bits as a read taken in that cycle sees them.
+* With the engine idle, the copy of a commit taken in cycle t starts in t + 1,
+  and no earlier than 256 cycles after the first cycle out of reset.
+  COMMIT_BUSY reads 1 up to 256 cycles after the copy starts and 0 from the
+  cycle after. Pending writes with a non-zero PSTRB and a second commit are
+  expected to be refused exactly while it reads 1, and a CFG_QW or CFG_C read
+  is taken in the first access cycle outside the clear and the copy.
+* A read in the cycle after a swap beat sees the old roles of the banks
+  (BEAM_STATUS.LIVE, the live and shadow registers) and ARMED still set, and
+  one a cycle later the new roles. ARMED also reads set in the cycle after a
+  write of ADAPTIVE that cancels the arm. SHADOW_BUSY reads high from 2 to 8
+  cycles after each swap beat and low in every other cycle.
+
+Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the model still
+leaves the engine's own bits (WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT,
+WINDOW_LATE), the COMMIT bits and the COMMIT_BUSY of later commits open, and
+the SWAP, LATE and DISCARD bits and the banks of a beam that is adaptive while
+the engine runs. Only ABORT_DONE
+stays exact, because its cycle depends on the write alone. The adaptive
+checker holds those bits in the adaptive tests, and ``int_engine``,
+``abort_engine`` and the ``reset_solve`` tests check them in the testbench
+within the bounds listed in *Register, interrupt and reset tests*.
+
+Four new tests read the registers at these cycles or drive beam 1 alone into
+the meeting points at the end of a solve. ``int_edges`` is in
+``dv/tb/ayb_tb_edges.svh`` with ``adapt_status_change``, and
+``adapt_meet_solve_end_beam1`` and ``adapt_meet_done_beam1`` run the tasks of
+``adapt_meet_solve_end`` and ``adapt_meet_done`` with the solving beam as a
+parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - test
+     - seeds
+     - stimulus
+   * - ``int_edges``
+     - 1
+     - every interrupt enabled and the lanes idle except for single beats. A
+       partial beat, a beat with ingest saturation, swaps of each beam on time
+       and late, and a swap of each beam to full-scale weights whose beat
+       overflows, each followed by a read of INT_STATUS (or ELEM_SAT) in the
+       cycle before its bit reads set and, in a second round, in that cycle.
+       A clear of LANE_MISMATCH in the cycle before it reads set and in that
+       cycle. Further swaps of each beam, each followed by one read of
+       BEAM_STATUS 1, 2, 8 or 9 cycles after the swap beat, or of LIVE_W or
+       SHADOW_W 1 or 2 cycles after it. ADAPTIVE set over an armed index of
+       each beam, read in the first cycle of ARM_CANCEL. Idle commits of each
+       beam met by a BEAM_STATUS read, a CFG_K write, a second commit and an
+       INT_STATUS read one cycle before and in the first cycle of each change,
+       and by a CFG_C read that waits for the copy.
+       Two aborts with the engine idle, each read one cycle before and in the
+       first cycle of ABORT_DONE
+   * - ``adapt_status_change``
+     - 1
+     - scenario ``adapt_i2`` with the set in which beam 1's second constraint
+       column is zero, RUN at interval 270 and a zero swap offset. Beam 1 takes
+       part in the first and third solves and its own Gram solve faults, and
+       it is manual at the second window end, so each of the three solves
+       changes SOLVE_STATUS. It is read in the cycle after the first cycle of
+       the first change, in the cycle before the second and in the first cycle
+       of the third, and once more after the first two
+   * - ``adapt_meet_solve_end_beam1``
+     - 1
+     - ``adapt_meet_solve_end`` with beam 1 solving alone, so the solve ends at
+       beam 1's last write, two cycles later than beam 0's: commits taken one
+       cycle before a solve ends, in the cycle in which the next one ends and
+       one cycle after the third ends
+   * - ``adapt_meet_done_beam1``
+     - 1
+     - ``adapt_meet_done`` with beam 1 solving alone: SINGLE one cycle before
+       beam 1's last shadow write, in it and one cycle after it, ABORT one
+       cycle before it and in it
+
+Results
+~~~~~~~
+
+We built the testbench with ``make tb-build`` (two jobs) and ran the tests with
+``dv/tb/run_tests.py`` on the shared machine at a load of about 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - result
+   * - streaming entries of ``TB_TESTS``
+     - all 63 runs pass (798,665 checks, an earlier ``int_edges`` without the
+       second commits and every seed included), with every cover point hit, in
+       231 s of wall time for simulations and checks on two jobs
+   * - ``int_edges``
+     - passes with 1,973 checks in 10,240 cycles (2 s of simulation). Every bit
+       reads clear in the cycle before the one that *Interrupts* gives and set
+       in that cycle, ``irq`` is high in the completing cycle of each read
+       taken one cycle early, a clear of LANE_MISMATCH in the cycle before it
+       reads set leaves it set and one in that cycle clears it, and COMMIT_BUSY,
+       the refusal of CFG_K and of a second commit and BEAMb_COMMIT change in
+       the specified cycles. The CFG_C read is taken 258 cycles after the
+       commit, in the first cycle after the copy. One cycle after a swap beat
+       BEAM_STATUS shows the old LIVE with ARMED set and LIVE_W and SHADOW_W
+       the old roles, one cycle later the new ones, and SHADOW_BUSY reads low
+       1 and 9 cycles after the beat and high 2 and 8 cycles after it
+   * - ``adapt_status_change``
+     - passes with 639 checks in 66,505 cycles (10 s). SOLVE_STATUS reads
+       0x00200004 (BEAM1_FAULT, beam 1 cause 2) in the cycle after the first
+       change, 0x00200004 in the cycle before the second, 0x00000000 after it
+       and 0x00200004 in the first cycle of the third, each as the adaptive
+       checker expects
+   * - ``adapt_meet_solve_end_beam1``
+     - passes with 10,941 checks in 84,666 cycles (14 s). The commits taken one
+       cycle before and in the cycle in which beam 1's solve ends are used by
+       the next solve, and the one a cycle after waits for the point after
+   * - ``adapt_meet_done_beam1``
+     - passes with 1,625 checks in 150,498 cycles (20 s)
+   * - time of the new tests
+     - 46 s of simulation and 45 s of model checks in all (wall time of each
+       run alone), 44 s of the checks for the three adaptive tests. A second
+       run of the three adaptive simulations at a higher load took 60 s
+   * - figures moved by a cycle
+     - with copies of the model changed at run time and not kept, each of
+       these gave at least one miss on the ``int_edges`` log: LANE_MISMATCH,
+       ELEM_SAT, the overflow bits, SWAP and LATE, BEAMb_COMMIT and
+       ABORT_DONE one cycle earlier and one later, ARM_CANCEL one later, the
+       copy one cycle shorter and longer, ``irq`` one cycle earlier and later,
+       the new roles of the banks one cycle earlier and later, and SHADOW_BUSY
+       starting or ending one cycle earlier or later. ARM_CANCEL one cycle
+       earlier gives none, because no read can follow the write sooner. With
+       the adaptive checker's SOLVE_STATUS one cycle earlier or later,
+       ``adapt_status_change`` gave one miss each. On
+       the logs of the earlier streaming tests most of these changes gave no
+       miss, because those tests read no register in the cycles around an
+       event
+
 Rules closed in the adaptive checker
 ------------------------------------
 
@@ -2017,8 +2173,7 @@ cycle of the start beat, one beat after it, at and below the periods counted, a
 read in the clear, before, in and after a copy and behind two copies in a row,
 commits while an earlier one waits and in k, k + 256 and k + 257, WIN_END in
 c + 1 and c + 2, a start in c + 402 and c + 403, and ENGINE_STATUS on both
-sides of each change of one solve and of an abort. The streaming model keeps
-its bounds.
+sides of each change of one solve and of an abort.
 
 Test
 ~~~~
