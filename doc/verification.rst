@@ -2344,6 +2344,12 @@ test-model-adaptive`` passes.
      - passes on seeds 1 and 2. The deferred start beat is in c + 403, with RUN
        taken in c + 6, and WINDOW_LATE is first seen by the read taken in
        c + 409
+   * - tests added on main alongside
+     - ``adapt_status_change``, ``adapt_meet_solve_end_beam1``,
+       ``adapt_meet_done_beam1``, ``adapt_leave_fault`` and
+       ``adapt_abort_restart`` pass with this checker on seed 1, with no KNOWN
+       check. ``adapt_abort_restart`` restarts the engine after aborts without
+       WINDOW_LATE, as an abort ends the read-out
    * - other adaptive entries
      - 46 runs, all pass with no KNOWN check. With the final checker their
        logs give 992,813 checks in 828 s of CPU time. Only
