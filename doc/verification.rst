@@ -2348,8 +2348,9 @@ test-model-adaptive`` passes.
      - ``adapt_status_change``, ``adapt_meet_solve_end_beam1``,
        ``adapt_meet_done_beam1``, ``adapt_leave_fault`` and
        ``adapt_abort_restart`` pass with this checker on seed 1, with no KNOWN
-       check. ``adapt_abort_restart`` restarts the engine after aborts without
-       WINDOW_LATE, as an abort ends the read-out
+       check. In ``adapt_abort_restart`` the checker now also holds the
+       restart in c + 4 after an abort in c + 1, with no deferral and no
+       WINDOW_LATE, and its four ENGINE_STATUS reads
    * - other adaptive entries
      - 46 runs, all pass with no KNOWN check. With the final checker their
        logs give 992,813 checks in 828 s of CPU time. Only
