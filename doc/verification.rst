@@ -2352,8 +2352,9 @@ test-model-adaptive`` passes.
        restart in c + 4 after an abort in c + 1, with no deferral and no
        WINDOW_LATE, and its four ENGINE_STATUS reads
    * - other adaptive entries
-     - 46 runs, all pass with no KNOWN check. With the final checker their
-       logs give 992,813 checks in 828 s of CPU time. Only
+     - 46 runs, all pass with no KNOWN check. With the final checker, merged
+       with the reported beams from main, their logs give 992,813 checks in
+       986 s of CPU time. Only
        ``adapt_fallback_qw``, ``adapt_commit_rules`` and
        ``adapt_partial_update`` read the constraint RAMs (16 reads, each with 2
        wait states). No other test requests a commit while COMMIT_BUSY is set
