@@ -19,7 +19,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from ayb_model import cov, lcmv, scenario, solver  # noqa: E402
 from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamModel,  # noqa: E402
-                              decode, first_after_reset, is_ram, is_shadow, parse_log, s16)
+                              decode, first_after_reset, is_ram, is_shadow, parse_log, read_lag,
+                              s16)
 
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
@@ -34,20 +35,23 @@ CNT_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
 SNAP_PERIOD = 64
 WIN_SNAPS = 256
-STATE_WINDOW = 3  # clocks around a window end in which WIN_END reads are not compared
+WIN_END_FROM = 2  # window-end beat to the first WIN_END_LO read of its index
+READOUT_LAST = 403  # window-end beat to the last read-out cycle, where a deferred start may come
 # A swap beat in cycle s is decided in s + 1, and a shadow write taken then still
 # lands in the bank that goes live (Ownership of the shadow). Reads see the new
 # roles from s + 2, and SHADOW_BUSY reads high from s + 2 to s + 8.
 SWAP_DECIDE = 1
 SHADOW_BUSY = (2, 8)
-COMMIT_WINDOW = 450  # the commit copy may keep COMMIT_BUSY this long
 COPY_LENGTH = 256  # a copy that starts in cycle k takes effect in k + 256
+# A beam's constraint RAM is busy with a copy from its first cycle up to the
+# cycle in which the commit takes effect, 257 cycles (APB access).
+COPY_BUSY = COPY_LENGTH + 1
 COPY_FROM_START = 4  # copy start after the start beat of a configuration point
 COPY_FROM_PHASE = 3  # and after the end of the write phase of the solve before
 # Cycles from an event to the first read that shows its INT_STATUS bit
 # (Interrupts). The solve bits count from the end of the write phase.
 INT_FROM = {"SWAP": 3, "LATE": 3, "DISCARD": 3, "ARM_CANCEL": 3, "WINDOW_END": 3,
-            "ABORT_DONE": 4, "COMMIT": 2, "SOLVE": 2}
+            "ABORT_DONE": 4, "COMMIT": 2, "SOLVE": 2, "WINDOW_LATE": 3}
 STATUS_FROM = 1  # SOLVE_STATUS and SOLVE_CYCLES after the end of the write phase
 ABORT_STATUS = (2, 3)  # registers and bits after an abort before the phase ends
 AUTO_FROM = 3  # AUTO of a taking-part beam reads set from c + 3
@@ -55,6 +59,9 @@ AUTO_FROM = 3  # AUTO of a taking-part beam reads set from c + 3
 # taken up to these cycles count for the window (Solve and result).
 TAKE_PART = 1  # ADAPTIVE and SWAP_OFFSET
 READOUT_START = 142  # LOADING
+# ENGINE_STATUS: WINDOW from the start beat and SOLVE from the window-end beat
+ENGINE_WINDOW_FROM = 2
+ENGINE_SOLVE_FROM = 3
 
 # Clocks from a port event to the first read that shows its status bit
 # (Interrupts): a partial beat in cycle c, a saturating ingest sample of the
@@ -116,6 +123,7 @@ TEST_CASES = {
     "adapt_commit_gap": "adapt_i3",
     "adapt_commit_point": "adapt_i3",
     "adapt_status_edges": "adapt_i3",
+    "adapt_interval_behind": "adapt_i3",
     "adapt_status_change": "adapt_i2",
     "adapt_meet_solve_end_beam1": "adapt_i3",
     "adapt_meet_done_beam1": "adapt_i1",
@@ -143,6 +151,11 @@ BEAM_BASE = REG["AYB_REG_BEAM_BASE"]
 
 def access_mask(strb):
     return sum(0xFF << (8 * n) for n in range(4) if strb >> n & 1)
+
+
+def merge(old, data, strb):
+    mask = access_mask(strb)
+    return old & ~mask | data & mask
 
 
 def s6(value):
@@ -242,7 +255,6 @@ class BeamState:
         self.pending = Config()
         self.committed = Config()
         self.commit_wait = None  # request cycle of a commit waiting for its point
-        self.commit_done = []  # cycles at which commits took effect
         self.commits = []  # every accepted commit: request, taken and idle cycles
         self.arm_hi = 0
         self.armed = None
@@ -397,14 +409,18 @@ class Checker:
         self.beats = {}  # cycle -> (position, index)
         self.window = None
         self.next_start = None  # valid beats until the next window start
+        self.since_start = 0  # valid beats since the last start beat
         self.start_request = False
+        self.start_passed = False  # a valid beat passed over by a deferred start
         self.solves = []
         self.win_end_latch = 0
         self.status_expect = []  # finished solves
         self.int_events = []
         self.int_clears = []  # (cycle, mask)
         self.port_flags = PortFlags()
+        self.aborts = []
         self.pending_reads = []
+        self.ram_reads = []  # constraint RAM reads, checked with the epoch
         self.release = 0
 
     # ENGINE STATE
@@ -435,13 +451,15 @@ class Checker:
 
     # APB
     def apb_timing(self, cycle, access, release):
-        """Cycle in which an access is taken, against the bounds of its class.
+        """Cycle in which an access is taken, against the rules of APB access.
 
-        The streaming model predicts the exact cycle. Here a refused access and
-        a register access must be taken in their first access cycle, a shadow
-        write within its hold and a constraint RAM access after the clear. The
-        port opens in the second cycle out of reset, so an access whose first
-        access cycle is the first one is taken no earlier than the second.
+        A refused access and a register access are taken in their first access
+        cycle, a shadow write within its hold and a constraint RAM write in the
+        first cycle after the clear. A constraint RAM read also waits for the
+        commit copies of its beam, which are known only at the end of the
+        epoch, so it is checked there. The port opens in the second cycle out
+        of reset, so an access whose first access cycle is the first one is
+        taken no earlier than the second.
         """
         first = access["first"]
         waits = access["done"] - first
@@ -450,9 +468,11 @@ class Checker:
         opened = max(first, release + 1)
         earliest = latest = opened
         if not access["err"] and beam and is_ram(offset):
-            earliest = max(opened, release + RAM_CLEAR)
-            limit = WAITS_MAX["ram_write"] - 1 if access["write"] else WAITS_MAX["ram_read"] - 2
-            latest = max(earliest, first + limit)
+            earliest = latest = max(opened, release + RAM_CLEAR)
+            if not access["write"]:
+                self.ram_reads.append((cycle, access, opened))
+                self.figure_wait(waits)
+                return
         elif not access["err"] and beam and is_shadow(offset) and access["write"] \
                 and access["strb"]:
             latest = opened + WAITS_MAX["shadow"] - 1
@@ -461,6 +481,28 @@ class Checker:
                    f"{'write' if access['write'] else 'read'} 0x{access['addr']:04x} "
                    f"(first access cycle {first}, pslverr {access['err']}) taken in cycle "
                    f"{cycle} after {waits} wait states, expected in cycles {earliest} to {latest}")
+
+    def check_ram_reads(self, epoch):
+        """Constraint RAM reads, each taken in the first cycle in which its beam's
+        RAM is neither in the clear after reset nor in a commit copy."""
+        waits_seen = set()
+        for cycle, access, opened in epoch["ram_reads"]:
+            waits_seen.add(access["done"] - access["first"])
+            b = (access["addr"] & 0xFFFC) // BEAM_BASE - 1
+            copies = [c["start"] for c in epoch["beams"][b].commits if c["start"] is not None]
+            expected = ram_read_taken(opened, epoch["release"] + RAM_CLEAR, copies)
+            waits = access["done"] - access["first"]
+            lag = read_lag(access["addr"])
+            self.check(cycle == expected,
+                       f"read 0x{access['addr']:04x} (first access cycle {access['first']}) "
+                       f"completed after {waits} wait states, expected "
+                       f"{expected + lag - access['first']} (taken in cycle {expected}; clear "
+                       f"up to cycle {epoch['release'] + RAM_CLEAR - 1}, copies of beam {b} "
+                       f"from cycles {[k for k in copies if k + COPY_BUSY > opened][:2]})")
+        if waits_seen:
+            self.figure(f"{len(epoch['ram_reads'])} constraint RAM reads with "
+                        f"{sorted(waits_seen)[:6]}{' ...' if len(waits_seen) > 6 else ''} "
+                        f"wait states")
 
     def figure_wait(self, waits):
         self.wait_range = (min(self.wait_range[0], waits), max(self.wait_range[1], waits))
@@ -497,19 +539,19 @@ class Checker:
         elif addr == REG["AYB_REG_COUNTER_LO"] and access["strb"] == 0xF:
             self.counter = (self.counter_hold << 32 | data) & CNT_MASK
         elif addr == REG["AYB_REG_WIN_INTERVAL"]:
-            # A write moves the pending start, which stays counted from the
-            # previous start beat (Solve and result).
-            interval = data & 0x3FF
+            interval = merge(self.win_interval, data, access["strb"]) & 0x3FF
             if self.next_start is not None:
-                self.next_start += (interval - self.win_interval) * SNAP_PERIOD
-                self.check(self.next_start > 0, f"WIN_INTERVAL {interval} written in cycle "
-                           f"{cycle} puts the next start behind the beats already counted, "
-                           f"an outcome that the specification does not give")
+                target = start_count(self.since_start, interval)
+                if target != interval * SNAP_PERIOD:
+                    self.figure(f"WIN_INTERVAL {interval} written in cycle {cycle}, "
+                                f"{self.since_start} beats after the start beat: next start "
+                                f"at beat {target}")
+                self.next_start = target - self.since_start
             self.win_interval = interval
         elif addr == REG["AYB_REG_SWAP_OFFSET"]:
-            self.swap_offset = data & 0x7FFF
+            self.swap_offset = merge(self.swap_offset, data, access["strb"]) & 0x7FFF
         elif addr == REG["AYB_REG_LOADING"]:
-            self.loading = data
+            self.loading = merge(self.loading, data, access["strb"])
         elif REG["AYB_REG_ELEM_BASE"] <= addr < REG["AYB_REG_ELEM_BASE"] + 16 * 8:
             element = (addr - REG["AYB_REG_ELEM_BASE"]) // 8
             if addr & 4:
@@ -519,6 +561,7 @@ class Checker:
 
     def abort(self, cycle):
         self.event(REG["AYB_INT_ABORT_DONE"], cycle + INT_FROM["ABORT_DONE"])
+        self.aborts.append(cycle)
         # A window cut before its end has no solve, and the configuration point
         # of the next window must not wait for it.
         if self.window is not None:
@@ -526,6 +569,7 @@ class Checker:
         self.window = None
         self.next_start = None
         self.start_request = False
+        self.start_passed = False
         self.single = False
         self.run_due = False
         for solve in self.solves:
@@ -601,7 +645,6 @@ class Checker:
             self.event(REG["AYB_INT_BEAM0_COMMIT"] + b, None, commit=commit)
         beam.committed = beam.pending.copy()
         beam.commit_wait = None
-        beam.commit_done.append(start + COPY_LENGTH)
 
     def mark(self, b, cycle):
         beam = self.beams[b]
@@ -667,7 +710,6 @@ class Checker:
                        REG["AYB_BEAM_CFG_TTD_HI"])
         is_cfg = offset in cfg_offsets or offset >= REG["AYB_BEAM_CFG_QW"] or \
             REG["AYB_BEAM_CFG_F"] <= offset < REG["AYB_BEAM_CFG_F"] + 16
-        busy_open = any(abs(cycle - c) <= COMMIT_WINDOW for c in beam.commit_done[-2:])
 
         if offset == REG["AYB_BEAM_CTRL"]:
             if err:
@@ -728,14 +770,18 @@ class Checker:
             self.mark(b, cycle)
             return
         if offset == REG["AYB_BEAM_CFG_COMMIT"]:
-            if not (full and data & 1):
+            privileged = access["prot"] & 1
+            if full and privileged and not data & 1:
+                self.check(err == 0, f"cycle {cycle}: write of 0 to CFG_COMMIT of beam {b} "
+                           f"pslverr {err}")
+            if not (full and privileged and data & 1):
                 return
-            refuse = not ttd_equal(beam.pending.ttd) or beam.commit_wait is not None
-            if not busy_open:
-                self.check(err == int(refuse),
-                           f"cycle {cycle}: commit of beam {b} (pending TTD equal "
-                           f"{ttd_equal(beam.pending.ttd)}, waiting {beam.commit_wait is not None})"
-                           f" pslverr {err}")
+            # A commit while COMMIT_BUSY is refused, and the earlier one keeps its copy.
+            busy = bool(beam.commits) and commit_busy_rule(beam.commits[-1], cycle)
+            refuse = commit_refused(ttd_equal(beam.pending.ttd), beam.commits, cycle)
+            self.check(err == int(refuse),
+                       f"cycle {cycle}: commit of beam {b} (pending TTD equal "
+                       f"{ttd_equal(beam.pending.ttd)}, COMMIT_BUSY {int(busy)}) pslverr {err}")
             if err:
                 return
             beam.commits.append({"request": cycle, "taken": None, "start": None, "point": False,
@@ -864,10 +910,16 @@ class Checker:
                            f" clocks after the window end, limit {ADAPT_LIMIT}")
 
     def window_beat(self, cycle, position, index):
-        if self.start_request:
+        if self.start_request and self.readout_busy(cycle):
+            self.start_passed = True
+        elif self.start_request:
+            if self.start_passed:
+                self.event(REG["AYB_INT_WINDOW_LATE"], cycle + INT_FROM["WINDOW_LATE"])
+                self.figure(f"window start deferred to the beat in cycle {cycle}")
             self.start_window(cycle, position)
         elif self.next_start is not None:
             self.next_start -= 1
+            self.since_start += 1
             if self.next_start == 0:
                 self.start_window(cycle, position)
         window = self.window
@@ -887,8 +939,17 @@ class Checker:
                 self.single = False
                 self.next_start = None
 
+    def readout_busy(self, cycle):
+        """A window or its read-out is in flight, so no window starts in cycle
+        (Windows and snapshots). An abort stops both."""
+        if self.window is not None:
+            return True
+        ends = [s.end_cycle for s in self.solves if not s.aborted and s.end_cycle is not None]
+        return not readout_over(cycle, ends)
+
     def start_window(self, cycle, position):
         solve = Solve(len(self.solves_all), cycle, position)
+        self.start_passed = False
         self.solves.append(solve)
         self.solves_all.append(solve)
         self.window = solve
@@ -897,6 +958,7 @@ class Checker:
         if all(s.aborted or s.done_cycle is not None and s.done_cycle <= cycle
                for s in self.solves if s is not solve):
             self.config_point(solve, cycle)
+        self.since_start = 0
         if self.run and not self.single:
             self.next_start = self.win_interval * SNAP_PERIOD
         else:
@@ -1039,11 +1101,14 @@ class Checker:
             "beats": self.beats,
             "solves": self.solves,
             "reads": self.pending_reads,
+            "ram_reads": self.ram_reads,
+            "release": self.release,
             "status": self.status_expect,
             "x": self.ingest.aligned(),
             "int_events": self.int_events,
             "int_clears": self.int_clears,
             "port_flags": self.port_flags,
+            "aborts": self.aborts,
         }
 
     # CHECKS
@@ -1053,6 +1118,7 @@ class Checker:
         for b in range(2):
             self.check_outputs(b, epoch)
         self.check_reads(epoch)
+        self.check_ram_reads(epoch)
         for b, beam in enumerate(epoch["beams"]):
             for commit in beam.commits:
                 if commit["unstarted"]:
@@ -1209,6 +1275,7 @@ class Checker:
     def check_reads(self, epoch):
         status = epoch["status"]
         solves = [s for s in epoch["solves"] if s.end_cycle is not None]
+        win_end_high = 0  # bits 47:32 latched by a WIN_END_LO read
         for cycle, addr, access in epoch["reads"]:
             seen = access["rdata"]
             if addr == REG["AYB_REG_SOLVE_STATUS"]:
@@ -1221,12 +1288,18 @@ class Checker:
                 done = [s for s in finished if status_from(s) <= cycle]
                 self.check_solve_cycles(cycle, seen, done[-1] if done else None)
             elif addr == REG["AYB_REG_WIN_END_LO"]:
-                ended = [s for s in solves if s.end_cycle + STATE_WINDOW <= cycle]
-                if any(abs(s.end_cycle + 2 - cycle) < STATE_WINDOW for s in solves):
-                    continue
-                expected = ended[-1].end_index & 0xFFFFFFFF if ended else 0
-                self.check(seen == expected, f"WIN_END_LO read in cycle {cycle}: 0x{seen:08x}, "
-                           f"expected 0x{expected:08x}")
+                index = win_end_index([(s.end_cycle, s.end_index) for s in solves], cycle)
+                win_end_high = index >> 32
+                self.check(seen == index & 0xFFFFFFFF, f"WIN_END_LO read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected 0x{index & 0xFFFFFFFF:08x}")
+            elif addr == REG["AYB_REG_WIN_END_HI"]:
+                self.check(seen == win_end_high, f"WIN_END_HI read in cycle {cycle}: "
+                           f"0x{seen:08x}, expected 0x{win_end_high:04x} from the last WIN_END_LO "
+                           f"read")
+            elif addr == REG["AYB_REG_ENGINE_STATUS"]:
+                expected = engine_status(epoch["solves"], epoch["aborts"], cycle)
+                self.check(seen == expected, f"ENGINE_STATUS read in cycle {cycle}: 0x{seen:x}, "
+                           f"expected 0x{expected:x}")
             elif addr == REG["AYB_REG_INT_STATUS"]:
                 self.check_int_status(cycle, seen, epoch)
                 self.check_port_bits(cycle, seen, epoch)
@@ -1347,13 +1420,14 @@ class Checker:
     def check_int_status(self, cycle, seen, epoch):
         """Engine status bits against the cycle from which each event shows.
 
-        The swap, late and discard bits are checked even without an event,
-        because every swap and every discard comes from the model. A write of 1
+        The swap, late, discard and WINDOW_LATE bits are checked even without
+        an event, because every swap, discard and deferred start comes from the
+        model. A write of 1
         taken in or after the cycle from which an event shows clears it, and one
         taken earlier does not.
         """
         always = {REG[f"AYB_INT_BEAM0_{name}"] + b for name in ("SWAP", "LATE", "DISCARD")
-                  for b in range(2)}
+                  for b in range(2)} | {REG["AYB_INT_WINDOW_LATE"]}
         events = {}
         for event in epoch["int_events"]:
             events.setdefault(event["bit"], []).append(event_from(event))
@@ -1449,6 +1523,90 @@ class Checker:
         live = flips[-1]["bank"] if flips else 0
         self.check((seen & 1) == live, f"beam {b} BEAM_STATUS read in cycle {cycle}: LIVE "
                    f"{seen & 1}, expected {live} from the swaps")
+
+
+def ram_read_taken(opened, clear_end, copies):
+    """Cycle in which a constraint RAM read is taken (APB access).
+
+    The read is taken in the first cycle from opened on that is at or after
+    clear_end and outside every copy of its beam, a copy that starts in cycle k
+    holding the RAM in cycles k to k + 256. The engine's own reads of the
+    committed copy never delay the host.
+    """
+    taken = max(opened, clear_end)
+    moved = True
+    while moved:
+        moved = False
+        for start in copies:
+            if start <= taken < start + COPY_BUSY:
+                taken = start + COPY_BUSY
+                moved = True
+    return taken
+
+
+def start_count(counted, interval):
+    """Valid beats from the previous start beat to the next one after a WIN_INTERVAL write.
+
+    counted is the count of the last valid beat before the cycle of the write,
+    the start beat counting 0. The write applies from the beat in its own cycle
+    (Solve and result), so a start at interval periods still comes if that count
+    is ahead. Otherwise the next start is the first later beat whose count is a
+    whole number of snapshot periods.
+    """
+    target = interval * SNAP_PERIOD
+    if target > counted:
+        return target
+    return (counted // SNAP_PERIOD + 1) * SNAP_PERIOD
+
+
+def engine_status(solves, aborts, cycle):
+    """ENGINE_STATUS that a read in cycle returns (Global block).
+
+    With the start beat in s and the window-end beat in c, WINDOW reads 1 from
+    s + 2 to c + 141, READOUT from c + 142 to c + 403, SOLVE from c + 3 to the
+    cycle before the solve ends and WRITE from the start of the write phase to
+    two cycles before its end. After an abort in t every field reads 0 from
+    t + 2 until the next window starts.
+    """
+    value = 0
+    for solve in solves:
+        last = min((a + 1 for a in aborts if a >= solve.start_cycle), default=None)
+        spans = []
+        end = solve.end_cycle
+        spans.append((0, solve.start_cycle + ENGINE_WINDOW_FROM,
+                      None if end is None else end + READOUT_START - 1))
+        if end is not None:
+            spans.append((1, end + READOUT_START, end + READOUT_LAST))
+            if solve.done_cycle is not None and not solve.aborted:
+                spans.append((2, end + ENGINE_SOLVE_FROM, solve.done_cycle - 1))
+            elif solve.aborted:
+                spans.append((2, end + ENGINE_SOLVE_FROM, None))
+            if solve.phase_end is not None:
+                spans.append((3, end + WRITE_PHASE, solve.phase_end - PHASE_TAIL))
+        for field, first, through in spans:
+            if last is not None:
+                through = last if through is None else min(through, last)
+            if first <= cycle and (through is None or cycle <= through):
+                value |= 1 << field
+    return value
+
+
+def commit_refused(ttd_ok, commits, cycle):
+    """A commit request in cycle is refused for unequal pending TTD values or
+    while the beam's COMMIT_BUSY is set by the last accepted commit."""
+    return not ttd_ok or bool(commits) and bool(commit_busy_rule(commits[-1], cycle))
+
+
+def win_end_index(ends, cycle):
+    """Index that a WIN_END_LO read in cycle returns, from (end beat cycle, index)
+    of every window end in order, 0 before the first."""
+    shown = [index for end_cycle, index in ends if end_cycle + WIN_END_FROM <= cycle]
+    return shown[-1] if shown else 0
+
+
+def readout_over(cycle, end_cycles):
+    """No read-out is in flight, so a window start can take the beat in cycle."""
+    return all(cycle >= end + READOUT_LAST for end in end_cycles)
 
 
 def commit_busy_rule(commit, cycle):

@@ -446,9 +446,100 @@ def test_solver(res):
               "dead element with loading solves")
 
 
+# CHECKER RULES
+# Cases worked by hand from the interface specification.
+
+
+def test_checker_rules(res):
+    period = chk.SNAP_PERIOD
+
+    # next window start after a WIN_INTERVAL write (Solve and result)
+    cases = [
+        (100, 563, 563 * period, "write during the window moves the start"),
+        (270 * period - 1, 270, 270 * period, "beat of the write is the start beat"),
+        (270 * period, 270, 271 * period, "start beat one beat before the write"),
+        (300 * period + 19, 270, 301 * period, "interval far below the count"),
+        (300 * period + 19, 300, 301 * period, "interval equal to the periods counted"),
+        (301 * period - 1, 290, 301 * period, "next whole period is the beat of the write"),
+        (17000, 280, 280 * period, "interval still ahead of the count"),
+    ]
+    for counted, interval, want, what in cases:
+        got = chk.start_count(counted, interval)
+        res.check(got == want, f"{what}: count {counted}, interval {interval} gives start "
+                  f"beat {got}, expected {want}")
+
+    # constraint RAM reads (APB access)
+    clear_end = 10 + 256
+    cases = [
+        (11, [], clear_end, "read in the clear after reset"),
+        (400, [], 400, "read with the RAM free"),
+        (400, [401], 400, "read in the cycle before a copy starts"),
+        (401, [401], 401 + 257, "read in the first cycle of a copy"),
+        (657, [401], 658, "read in the last cycle of a copy"),
+        (658, [401], 658, "read in the cycle in which the RAM is free again"),
+        (100, [clear_end], clear_end + 257, "copy that starts at the end of the clear"),
+        (500, [401, 658], 658 + 257, "copy that starts as the one before ends"),
+    ]
+    for opened, copies, want, what in cases:
+        got = chk.ram_read_taken(opened, clear_end, copies)
+        res.check(got == want, f"{what}: first access cycle {opened}, copies {copies}, taken "
+                  f"in {got}, expected {want}")
+
+    # commit requests (Beam configuration)
+    copied = {"request": 100, "start": 101}
+    waiting = {"request": 100, "start": None}
+    cases = [
+        (True, [], 50, False, "first commit"),
+        (False, [], 50, True, "unequal pending TTD values"),
+        (True, [waiting], 5000, True, "commit while an earlier one waits"),
+        (True, [copied], 101, True, "commit in the first cycle of the copy"),
+        (True, [copied], 101 + 256, True, "commit in the cycle the earlier one takes effect"),
+        (True, [copied], 101 + 257, False, "commit in the cycle after"),
+    ]
+    for ttd_ok, commits, cycle, want, what in cases:
+        got = chk.commit_refused(ttd_ok, commits, cycle)
+        res.check(got == want, f"{what}: refused {got}, expected {want}")
+
+    # WIN_END_LO next to a window end (Windows and snapshots)
+    ends = [(1000, 0x7FC0), (20000, 0x1_0000_06C0)]
+    cases = [(1001, 0), (1002, 0x7FC0), (20001, 0x7FC0), (20002, 0x1_0000_06C0)]
+    for cycle, want in cases:
+        got = chk.win_end_index(ends, cycle)
+        res.check(got == want, f"WIN_END read in cycle {cycle}: 0x{got:x}, expected 0x{want:x}")
+
+    # start behind a read-out (Windows and snapshots)
+    res.check(not chk.readout_over(1000 + 402, [1000]), "start in the last cycle but one "
+              "of the read-out")
+    res.check(chk.readout_over(1000 + 403, [1000]), "start in the last cycle of the read-out")
+    res.check(chk.readout_over(5, []), "start with no window before")
+
+    # ENGINE_STATUS of one solve of beam 0 alone (Global block)
+    solve = chk.Solve(0, 100, 0)
+    c = solve.end_cycle = 100 + 64 * 255
+    solve.end_participants = (0,)
+    solve.participants = [0]
+    solve.schedule()
+    cases = [(101, 0), (102, 1), (c + 2, 1), (c + 3, 5), (c + 141, 5), (c + 142, 6),
+             (c + 403, 6), (c + 404, 4), (c + 13100, 4), (c + 13101, 12), (c + 13164, 12),
+             (c + 13165, 8), (c + 13168, 8), (c + 13169, 0)]
+    for cycle, want in cases:
+        got = chk.engine_status([solve], [], cycle)
+        res.check(got == want, f"ENGINE_STATUS in c + {cycle - c}: 0x{got:x}, expected 0x{want:x}")
+    for cycle, want in ((c + 501, 4), (c + 502, 0)):
+        got = chk.engine_status([solve], [c + 500], cycle)
+        res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} after an abort in c + 500: "
+                  f"0x{got:x}, expected 0x{want:x}")
+
+    # byte merging of a register write with partial strobes
+    res.check(chk.merge(563, 0x0000_0110, 0b0001) & 0x3FF == 0x210,
+              "WIN_INTERVAL low byte merged onto 563")
+    res.check(chk.merge(28800, 0xFFFF_FFFF, 0) == 28800, "PSTRB 0000 changes nothing")
+
+
 def main():
     res = Results()
-    for test in (test_float, test_float_arrays, test_cov, test_reported_beams, test_solver):
+    for test in (test_float, test_float_arrays, test_cov, test_reported_beams, test_solver,
+                 test_checker_rules):
         try:
             test(res)
         except Exception:  # a crash is a failure, never a skip
