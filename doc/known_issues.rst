@@ -196,7 +196,7 @@ Weaknesses
   (``adapt_commit_bound``, ``adapt_commit_gap``, ``adapt_commit_point``,
   ``adapt_status_edges``, ``adapt_status_change``, ``int_edges``), the tests of
   a restart after an abort and of the beams reported (``adapt_abort_restart``,
-  ``adapt_leave_fault``) and the tests of meeting points (``meet_reset_hold`` and
+  ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI.
 * The mutant table has no row in the combiner, pre-steering or the register
@@ -267,25 +267,6 @@ Weaknesses
   +17 ps among them), under the 25 ps
   margin to which the clock tree stage repairs it, because extraction after
   routing moves it. No layout has negative hold.
-* The interface specification does not give the cycle in which the read-out of a
-  window ends, so ``int_engine`` checks the start beat of a window deferred
-  behind the read-out only within 143 to 407 cycles after the window-end beat,
-  from the read-out start in *Solve and result* and the phase length in *Weight
-  solver* (section Schedule). The runs show it 403 cycles after.
-* The adaptive checker does not model a WIN_INTERVAL write that puts the next
-  window start at or behind the snapshot periods already counted (the rule is in
-  *Solve and result*). It fails a run that makes one, and no test drives it.
-* Once the engine has run, both models accept a CFG_C or CFG_QW read with up to
-  515 wait states, and the adaptive checker accepts a write with up to 257. The
-  rule that the engine's own reads of the committed copy never delay the host
-  is therefore not checked.
-* The interface specification does not give the cycle from which WIN_END reads
-  the counter index of a new window-end beat, so the adaptive checker leaves
-  WIN_END_LO open within 3 cycles of a window end.
-* The adaptive checker does not check PSLVERR of a commit requested within 450
-  cycles of an earlier commit of the beam taking effect, because the interface
-  specification refuses a commit only while another one is waiting and does not
-  say what happens during the earlier commit's copy.
 * Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the streaming model
   leaves open WINDOW_END, SOLVE_DONE, SOLVE_FAULT, BEAMb_FAULT, WINDOW_LATE,
   BEAMb_COMMIT, AUTO, ENGINE_STATUS, WIN_END, SOLVE_STATUS, SOLVE_CYCLES, the
@@ -297,3 +278,13 @@ Weaknesses
 * ARM_CANCEL and DISCARD are read only from the first cycle in which they read
   set, never in the cycle before, because a read of the host follows its write
   no earlier than the third cycle after it.
+* Once the engine has run, the streaming model leaves a CFG_C or CFG_QW read
+  open by one commit copy (257 cycles), because it does not model copy starts
+  then. The adaptive checker holds the exact wait states of *APB access*.
+* No adaptive test sets RUN while a single window or its read-out is in flight,
+  so the adaptive checker's rule for a start deferred behind the read-out is
+  reached by no run. ``int_engine``, a streaming test, checks that start beat
+  (c + 403) exactly in its testbench.
+* ENGINE_STATUS is read at the edges of its fields only in
+  ``adapt_interval_behind``, with beam 0 alone, and never at the start of SOLVE
+  (c + 2, c + 3) or in the two cycles after an abort.
