@@ -204,9 +204,9 @@ Weaknesses
   those units is planted.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
-* ``make test-soak`` was last run when the suite had 45 tests. The 32 tests
-  added since (``reset_first``, three ``meet_*`` tests and 28 ``adapt_*`` tests)
-  have run only on their CI seeds.
+* ``make test-soak`` was last run when the suite had 45 tests. The 39 tests
+  added since (``reset_first``, ``int_edges``, three ``meet_*`` tests and 34
+  ``adapt_*`` tests) have run only on their CI seeds.
 * Four solver branches are not hit in ``make coverage`` (the write unit's
   ``ST_META`` hold, the control's window end during a solve, and the sequencer's
   ``SC_ROWS`` and ``SC_COL`` waits). The coverage notes give each with its
