@@ -1320,10 +1320,10 @@ Figures measured by single tests on the present RTL:
        and BEAM1_FAULT and BEAM1_DISCARD stay clear
 
 To show that the exact-cycle rules can fail, we ran altered copies of the
-adaptive checker and the streaming model on the logs of the tests that read each
-rule, each copy with one rule moved, mostly by one cycle. Every copy gave at least one miss
-except ARM_CANCEL one cycle early, which no read can reach. The copies are not
-kept.
+adaptive checker and the streaming model on the logs of the tests that read
+each rule, each copy with one rule moved, mostly by one cycle. Every copy gave
+at least one miss except ARM_CANCEL one cycle early, which no read can reach.
+The copies are not kept.
 
 Faults found by these tests and since fixed:
 
