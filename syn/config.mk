@@ -187,6 +187,14 @@ ifneq ($(filter ayb_fp_mul ayb_fp_add,$(PNR_MACROS)),)
   export MACRO_PLACE_HALO = 5 5
 endif
 export PRE_MACRO_PLACE_TCL = $(SYN_DIR)/pnr_macro_fence.tcl
+# The covariance estimator places its macros and pin regions from files. In
+# the fence, the macro placer turned RAM pin edges toward each other across
+# 4 um channels, which global routing could not clear, and left macros between
+# clock tree branches and the port-fed flops they drive.
+ifeq ($(SYNTH_TOP),ayb_cov)
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/pnr_cov_macros.tcl
+  export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/pnr_cov_pins.tcl
+endif
 export GDS_ALLOW_EMPTY = fake.*
 export TNS_END_PERCENT = 100
 # Hold is repaired with a margin because extraction after routing can move a
@@ -196,5 +204,10 @@ export HOLD_SLACK_MARGIN = 25
 # budget of up to the cell count instead of the flow's fifth of it.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+# The covariance estimator buffers its long clock wires first. Its clock tree
+# left 519 ps of skew at WC on unbuffered leaf wires to far flops.
+ifeq ($(SYNTH_TOP),ayb_cov)
+  export POST_CTS_TCL = $(SYN_DIR)/pnr_cov_cts.tcl
+endif
 export HOLD_BUFFER_PERCENT = 100
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl
