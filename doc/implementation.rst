@@ -138,6 +138,10 @@ not at the ideal edge. The clock tree stage repairs hold to a 25 ps margin in
 the flow's fifth of it. RAM macros are placed by the flow's macro placer inside a
 square fence at the centre of the core (``syn/pnr_macro_fence.tcl``) of twice their
 area with halos, so that the clock tree to their clock pins does not span the die.
+The covariance estimator is the exception. Its RAM macros and blocks are placed
+from ``syn/pnr_cov_macros.tcl`` in two columns on the die edges, with no two RAM
+pin edges facing each other, because inside the fence two facing pin edges left
+a channel that global routing could not clear.
 
 After routing, the flow extracts parasitics and times the design at the slow
 (WC) and fast (BC) corners, and ``syn/pnr_report.py`` prints the figures below. It
@@ -281,7 +285,7 @@ repeated sub-modules and its control part where one slice is over the limit.
    * - covariance estimator
      - ``NUM_MAC=1`` with its 13 RAM macros, MAC and window control as blocks (d)
      - 32,498
-     - missed on its one attempt, stopped in global routing by congestion between two RAM macros; no setup violation after the clock tree
+     - first attempt stopped in global routing by congestion between two RAM macros; second run stopped in detailed routing before a result, +727 ps setup at WC and +25 ps hold at BC after global routing, no overflow
      - 
      - 
      - 
@@ -328,6 +332,16 @@ repeated sub-modules and its control part where one slice is over the limit.
      - yes
      - 0
      - ``make pnr PNR_TOP=ayb_fp_add PNR_BLOCK=1``
+   * - weight solver
+     - fixed-to-float converter ``ayb_fp_from_fixed`` as a block
+     - 1,617
+     - +1,064
+     - +73
+     - +1,468
+     - +23
+     - yes
+     - 0
+     - ``make pnr PNR_TOP=ayb_fp_from_fixed PNR_BLOCK=1``
    * - weight solver
      - complex multiply-subtract from multiplier and adder blocks (e)
      - 461
@@ -433,18 +447,28 @@ the present configuration and SDC. The notes mark rows that are not:
   (``make synth``, which maps the Gram unit with its ten float operators, 94,705
   cells in all). The configuration store and the column buffers have no
   sub-modules but their RAMs.
-- (d) Hold repair after the clock tree stopped at its buffer budget with 37,099
-  buffers. The clock tree left the leaf wires to the port-fed flops on the die
-  edge unbuffered (519 ps of skew at WC), so 132 hold endpoints at BC remained
-  (worst -148 ps on placement parasitics) with no setup violation. Global
-  routing then stopped with an overflow of 20, all in the 4 um channel where two
-  RAM macros face each other with their pin edges.
+- (d) In the first attempt the macro placer kept all 15 macros inside the centre
+  fence, hold repair after the clock tree stopped at its buffer budget with
+  37,099 buffers (519 ps of clock skew at WC to the port-fed flops on the die
+  edge), and global routing stopped with an overflow of 20 in the 4 um channel
+  where two RAM macros face each other with their pin edges. For the second
+  attempt the macros are placed from ``syn/pnr_cov_macros.tcl``, in two columns
+  on the west and east die edges with their pin edges toward the die edge and
+  the first RAM facing the MAC block across a 30 um channel, the pins are
+  placed by region from ``syn/pnr_cov_pins.tcl``, and clock wires over 60 um are
+  buffered before hold repair (``syn/pnr_cov_cts.tcl``). The clock skew fell to
+  173 ps, hold repair met +24 ps with 27,231 buffers and no setup violation, and
+  global routing finished without overflow. Detailed routing ended its first
+  pass with 11,443 violations at a peak of 20.6 GB, and the run's process was
+  stopped in its second pass, before a result, so the second attempt is still
+  to be made.
 - (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
 - (f) Laid out at 2% utilization, where the 308 um die held every pin. Its path
   from ``buf_t1`` to ``sol_wb_wdata`` has no register, so the port delays leave it
-  894 ps and it needs 983 ps. The present setting (15%, pins on every track of
-  M4, M5 and M7) has been checked through pin placement only.
+  894 ps and it needs 983 ps. The second attempt, with the present setting (15%,
+  pins on every track of M4, M5 and M7), was running when this revision's
+  results were taken.
 
 Cells of a part laid out from blocks count its own logic only. The pending rows
 (not run) are the next layouts to run, and ``doc/known_issues.rst`` gives each
@@ -690,6 +714,20 @@ reference pin at both corners after routing.
      - +1,738
      - +9
      - +29
+   * - ``ayb_fp_from_fixed`` block
+     - WC
+     - 107 to 123
+     - +1,064
+     - +1,663
+     - +73
+     - +89
+   * - ``ayb_fp_from_fixed`` block
+     - BC
+     - 55 to 62
+     - +1,468
+     - +1,746
+     - +23
+     - +26
 
 Cells are those of the flow's synthesis. Modules with many ports for their
 cells get a lower core utilization in ``syn/config.mk`` than the 40% default, so

@@ -57,61 +57,55 @@ Missed or unmeasured targets
        PNR_BLOCK=1``, ``make pnr PNR_TOP=ayb_cov_win PNR_BLOCK=1``). The
        estimator at ``NUM_MAC=1`` with its 13 RAM macros and both blocks
        (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac
-       ayb_cov_win"``, 32,498 cells of its own) missed on its one attempt, and a
-       second did not fit in this revision, because the first took 53 minutes to
-       reach global routing and failed there after 50 more. The macro placer
-       kept all 15 macros inside the centre fence. Hold repair after the clock
-       tree stopped at its buffer budget with 37,099 buffers. The register
-       tree's leaf wires to the port-fed flops on the die edge were left
-       unbuffered, giving 519 ps of clock skew at WC, so 132 hold endpoints at
-       BC (worst -148 ps on placement parasitics) remained while setup had no
-       violation. Global routing then stopped with an overflow of 20, all in
-       the 4 um channel where two RAM macros face each other with their pin
-       edges. That is its best figure. The next attempt needs a macro placement
-       that turns no two RAM pin edges toward each other across the 2 um halos,
-       and buffered leaf wires in the clock tree. The earlier flat attempt was
-       stopped by hand and counts as none.
+       ayb_cov_win"``, 32,498 cells of its own) has no routed result. Its first
+       attempt stopped in global routing, at an overflow of 20 in a 4 um channel
+       between two RAM pin edges, after 519 ps of clock skew had left 132 hold
+       endpoints at BC (worst -148 ps). The second runs with the macros and pin
+       regions placed from files, with no two RAM pin edges facing each other,
+       and with long clock wires buffered. After the clock tree its skew was
+       173 ps, and hold repair met +24 ps with 27,231 buffers and no setup
+       violation. Global routing finished with no overflow, +727 ps of setup at
+       WC and +25 ps of hold at BC, its best figure so far. Detailed routing
+       ended its first pass with 11,443 violations at a peak of 20.6 GB, which
+       pushed the machine into swap, and the run's process was stopped in its
+       second pass, before a result. That run is therefore no finished attempt,
+       and the second attempt is still to be made. Its detailed routing needs
+       more than 20 GB, nearly all of the machine's memory. The earlier flat attempt was stopped by hand and counts
+       as none.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
-       out separately. Its control and sequencer pass in this revision. The
-       float multiplier and adder pass as blocks with their abstracts written
-       (``make pnr PNR_TOP=ayb_fp_mul PNR_BLOCK=1``, ``make pnr
-       PNR_TOP=ayb_fp_add PNR_BLOCK=1``), and the complex multiply-subtract
-       passes from four of each (``make pnr PNR_TOP=ayb_fp_cmsub
-       PNR_MACROS="ayb_fp_mul ayb_fp_add"``, 461 cells of its own), which
-       replaces its two flat misses. A parent places the float blocks with a
-       5 um halo, because with 2 um the macro placer left channels of rows about
-       1.4 um wide that detailed placement could not legalize (the
-       multiply-subtract's first attempt). The pivot unit from its blocks (2,795
-       cells of its own, with the reciprocal square root's seed and steps flat)
-       failed its first attempt in clock tree synthesis, where hold repair
-       reached its buffer limit at -25.7 ps after 6,758 buffers. Its second
-       attempt, with the 5 um halo, met hold after the clock tree with 7,212
-       buffers and left +1,099 ps of setup and +25 ps of hold after global
-       routing with no overflow, and it was still in detailed routing (8.6 GB)
-       when this revision's results were taken. Back substitution from its
+       out separately. Its control, sequencer and pivot unit pass in this
+       revision, the pivot from multiplier and adder blocks (2,795 cells of its
+       own, with the reciprocal square root's seed and steps flat). The float
+       multiplier, adder and fixed-to-float converter pass as blocks with their
+       abstracts written (``make pnr PNR_TOP=<block> PNR_BLOCK=1``), and the
+       complex multiply-subtract passes from four multiplier and four adder
+       blocks. A parent places the float blocks with a 5 um halo, because with
+       2 um the macro placer left channels of rows about 1.4 um wide that
+       detailed placement could not legalize. Back substitution from its
        multiplier blocks (17,658 cells, 10,468 ports) failed its first attempt
-       in pin placement at 40% utilization. Its second, at the 13% that a pin
-       placement check showed its pins need, was not started before the
-       last layout start of this revision. The write unit (17,855 cells, 8,591 ports)
-       missed its one attempt: at 2% utilization its 308 um die held every pin,
-       global routing finished with no overflow, +25 ps of hold and one setup
-       violation of -88 ps on an unregistered port-to-port path (see the
-       weaknesses), and detailed routing was killed by the out-of-memory killer
-       at 15.2 GB. Its pins now take every track of M4, M5 and M7 at 15%
-       (114 um die), a setting checked through pin placement only. The load
-       maps to 11,967 cells of its own when its multiplier, adder and 21
-       fixed-to-float converters are blocks (``make synth
-       SYNTH_TOP=ayb_solver_load``). Its layout from blocks needs a converter
-       block first and was not started. The reciprocal square root (2,057 cells
-       of its own) and the lane at ``TAG_W=13`` (25,046 cells of its own, with 8
-       float blocks and 2 RAM macros, ``PNR_PARAMS="TAG_W=13"``) have not been
-       laid out. The configuration store (57,159 cells, +517 ps), the Gram unit
-       (51,097 cells of its own, +679 ps) and the column buffers (425,156 cells,
-       +1,133 ps) stay above 40,000 cells of their own and stand with their
-       slack at the slow corner before placement (``make synth
-       SYNTH_TOP=<part>``). A parent's timing sees its blocks only through the
-       abstracts' Liberty models.
+       in pin placement at 40% utilization, and its second, at the 13% that a
+       pin placement check showed its pins need, has not been run.
+       The write unit (17,855 cells, 8,591 ports) missed its first attempt: at
+       2% utilization its 308 um die held every pin, global routing finished
+       with no overflow, +25 ps of hold and one setup violation of -88 ps on an
+       unregistered port-to-port path (see the weaknesses), and detailed routing
+       was killed by the out-of-memory killer at 15.2 GB. Its second attempt, at
+       15% with pins on every track of M4, M5 and M7 (114 um die), was running
+       when this revision's results were taken.
+       The load from its multiplier, adder and converter blocks (11,967 cells of
+       its own), the reciprocal square root from blocks (2,057 cells of its own)
+       and the lane at ``TAG_W=13`` from blocks (25,046 cells of its own, with 8
+       float blocks and 2 RAM macros) have not been laid out. The pivot's detailed routing
+       took 1 hour 40 minutes with two threads at 9.4 GB, and the
+       multiply-subtract's 6.9 GB, so only one such parent fitted beside the
+       estimator's run. The
+       configuration store (57,159 cells, +517 ps), the Gram unit (51,097 cells
+       of its own, +679 ps) and the column buffers (425,156 cells, +1,133 ps)
+       stay above 40,000 cells of their own and stand with their slack at the
+       slow corner before placement (``make synth SYNTH_TOP=<part>``). A
+       parent's timing sees its blocks only through the abstracts' Liberty
+       models.
    * - gate-level test of the whole solver
      - ``make gate-test-ayb_solver`` has not been run. Its netlist joins the
        column buffers (425,156 cells), the eight lanes and the solver's own
@@ -214,8 +208,9 @@ Weaknesses
 * The lane schedule proof's per-lane rules on T have no concurrent assertion of
   their own. Simulation checks only ``a_t_one_writer_per_row`` and
   ``a_t_read_one_beam``.
-* The CI time aim of half an hour is missed. The last full ``.ci/run`` took
-  1,832 s on 8 shared cores, and the runs since have been longer.
+* The CI time aim of half an hour is missed. This revision's ``.ci/run`` took
+  3,728 s on 8 cores shared with three layouts, and the last run on a less
+  loaded machine took 1,832 s with 125 of the present 139 top-level runs.
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).

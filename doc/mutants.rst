@@ -209,6 +209,10 @@ assertions, killed 28 of the 30 rows and proved M21 and M24 equivalent, with no
 row left unexplained. The new assertions stop M03 (``a_command_when_quiet``)
 and M07 (``a_a_nxt_read_not_pivot``) in the solver unit testbench.
 
+This revision's ``.ci/run``, in a clean clone with the present tests and
+checkers, gave the same result: 28 of 30 rows killed, M21 and M24 proved
+equivalent, none left unexplained.
+
 The result column below quotes the first failure of the run in which each row
 was first killed. M03, M07 and M20 now stop first on the assertions named above.
 

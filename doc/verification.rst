@@ -1202,8 +1202,8 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - result
      - make target
    * - CI test run
-     - passed, 132 top-level runs (every entry of ``TB_TESTS`` at the time)
-       and the unit testbenches
+     - passed, 139 top-level runs (every entry of ``TB_TESTS``) and the unit
+       testbenches, in this revision's run of ``.ci/run``
      - ``make test``
    * - latency
      - 18 clocks on every output beat of every top-level test
@@ -1212,8 +1212,8 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - bit-exact in every top-level test
      - ``make test-top``
    * - output SINR
-     - within 0.02 dB of the double-precision solution in all 295 solved beams
-       of one run
+     - within 0.02 dB of the double-precision solution in all 312 solved beams
+       of this revision's CI run
      - ``make test-top``
    * - constraints
      - within 2^(E - 8) for every beam of every solve

@@ -51,7 +51,7 @@ simulation models, or by synthesis and layout where the row says so.
 | latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every output beat of every top-level test | `make test` (`test-top`) |
 | combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
 | adaptation time, window end to weights live | at most 14,400 clocks | 13,231 clocks in every solve with both beams (SOLVE_CYCLES 13,231, and 13,165 with beam 0 alone, as specified) | `make test` (`test-top`) |
-| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 295 solved beams of the last run | `make test` (`test-top`) |
+| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 312 solved beams of this revision's CI run | `make test` (`test-top`) |
 | constraint residual | at most 2^(E - 8) | within it for every beam of every solve | `make test` (`test-top`) |
 | solved weights | bit-exact to the solver model | bit-exact in every solve | `make test` (`test-top`, `test-solver`) |
 | covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
@@ -74,8 +74,25 @@ on ASAP7 from one configuration and one SDC, at the slow (WC) and fast (BC)
 corners. Units above 40,000 cells are laid out at a reduced size through their
 own parameters or as their sub-modules, and parts whose own logic stays above
 that limit are not laid out and stand with their synthesis timing. The method,
-every layout with its figures, and which parts are laid out how are in
-`doc/implementation.rst`, and the misses in `doc/known_issues.rst`.
+every layout with its figures are in `doc/implementation.rst`, and the misses in
+`doc/known_issues.rst`. Which parts are laid out how (`make pnr`, routed, 0 DRC
+and no negative setup or hold slack at WC and BC wherever the result says pass):
+
+| unit | laid out as | result |
+| --- | --- | --- |
+| register file | whole | pass |
+| pre-steering | `NUM_ELEM=1` | pass |
+| element ingest | calibration multiplier and alignment line, each whole | pass |
+| combiner | lane at `NUM_DOF=1`, last adder tree level, output rounding | pass |
+| combiner | first adder tree level at full size | missed after two attempts (detailed routing out of memory) |
+| weight bank | `NUM_DOF=8` | pass |
+| covariance estimator | MAC and window control as blocks | pass |
+| covariance estimator | `NUM_MAC=1` with its RAM macros and both blocks | no result yet: first attempt stopped in global routing; second run passed global routing (+727 ps setup, +25 ps hold) and was stopped in detailed routing |
+| weight solver | control, sequencer, and the float multiplier, adder and fixed-to-float converter as blocks | pass |
+| weight solver | complex multiply-subtract and pivot unit from float blocks | pass |
+| weight solver | write unit, whole | first attempt killed for memory in detailed routing; second attempt running when the results were taken |
+| weight solver | back substitution, load, reciprocal square root and lane from float blocks | not laid out yet (back substitution failed pin placement once) |
+| weight solver | configuration store, Gram unit, column buffers | not laid out: their own logic stays above 40,000 cells; +517, +679 and +1,133 ps of setup slack at WC before placement (`make synth`) |
 
 
 ## Build and test
@@ -141,34 +158,23 @@ source file, `make coverage` runs the tests first. The mutant rows run side by
 side, as many as `nproc` allows with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
-The last full run of `.ci/run`, in a clean clone with an empty HOME on an
-8-core machine that a gate-level build shared, took 1,832 s (31 minutes) from
-the first target to the summary, not counting the package installs before it.
-The 2-core figures are estimates from that run, not measurements. A target's
-wall time W and CPU time C (user and system, from the shell's `times`) split it
-into a serial part and a part spread over 8 cores, and the same parts on 2 cores
-give W + 3(C - W)/7. The shared machine inflates both figures, by an amount that
-was not measured. The run before it, on a machine shared with a whole-block
-synthesis, took 1,670 s and 6,852 s of CPU time. Since then six top-level tests,
-new checker assertions and a stricter adaptive checker were added.
+This revision's run of `.ci/run`, in a clean clone with an empty HOME on the
+8-core machine while three layouts ran beside it (about 12 of the 8 cores and
+all of the memory in use), took 3,728 s from the first target to the summary,
+not counting the package installs before it, and passed every target. The
+machine's load inflates the wall times, and to a smaller degree the CPU times,
+by an amount that was not measured. The last full run on a machine shared only
+with a gate-level build took 1,832 s, with 125 top-level runs.
 
-| target | wall time, 8 cores | CPU time | estimate, 2 cores |
-| --- | --- | --- | --- |
-| `make lint` | 14 s | 14 s | 14 s |
-| `make test` | 633 s | 2,841 s | 1,579 s |
-| `make elab` | 31 s | 45 s | 37 s |
-| `make coverage` after `make test` | 5 s | 5 s | 5 s |
-| `make formal` | 75 s | 83 s | 78 s |
-| `make mutants-ci` | 1,074 s | 5,034 s | 2,771 s |
-| total | 1,832 s (31 minutes) | 8,022 s | 4,484 s (75 minutes) |
-
-This revision's run of `.ci/run`, in a clean clone with an empty HOME, pinned to
-4 cores of the machine while three layouts ran beside it, passed `make lint`
-(25 s), `make test` (1,792 s, 132 top-level runs), `make elab` (60 s), `make
-coverage` (14 s) and `make formal` (123 s). Its `make mutants-ci`, at two rows
-at a time, had not finished when this revision's results were taken and was
-stopped there, so the table above is still that of the last full run. Nine top-level tests were added
-since then, about 180 s of CPU time in `make test`.
+| target | wall time | CPU time |
+| --- | --- | --- |
+| `make lint` | 14 s | 13 s |
+| `make test` (139 top-level runs) | 1,689 s | 4,422 s |
+| `make elab` | 50 s | 53 s |
+| `make coverage` after `make test` | 10 s | 8 s |
+| `make formal` | 98 s | 101 s |
+| `make mutants-ci` | 1,867 s | 6,040 s |
+| total | 3,728 s | 10,637 s |
 
 ## Repository layout
 
