@@ -96,7 +96,10 @@ Missed or unmeasured targets
        The load from its multiplier, adder and converter blocks (11,967 cells of
        its own), the reciprocal square root from blocks (2,057 cells of its own)
        and the lane at ``TAG_W=13`` from blocks (25,046 cells of its own, with 8
-       float blocks and 2 RAM macros) have not been laid out. The pivot's detailed routing
+       float blocks and 2 RAM macros) have not been laid out. A check of the load
+       from its blocks went through detailed placement at the 40% default (a
+       214 um die, 7,810 pins on 8,840 slots), and one of the reciprocal square
+       root from its six multiplier and two adder blocks through pin placement. The pivot's detailed routing
        took 1 hour 40 minutes with two threads at 9.4 GB, and the
        multiply-subtract's 6.9 GB, so only one such parent fitted beside the
        estimator's run. The
@@ -169,7 +172,8 @@ Weaknesses
   among the macros see clock skew, and the clock reaches the macros, with their
   own internal tree, earlier than it reaches the parent's flops.
 * Detailed routing of a parent follows its die area more than its cell count. It
-  took 6.9 GB for the multiply-subtract and more than 8.6 GB for the pivot.
+  took 6.9 GB for the multiply-subtract and 9.4 GB for the pivot (100 minutes with
+  two threads).
 * Checkers bound inside a part whose netlist replaces its RTL are dropped from
   that gate-level build, so, for example, the column buffers' schedule
   assertions are not checked at gate level. The checkers bound to ``ayb_top``
@@ -257,9 +261,10 @@ Weaknesses
 * ``adapt_abort`` reads its shadows while the beams are adaptive, where the
   adaptive checker compares nothing, so only ``adapt_meet_abort_both`` checks
   the shadow words that an abort leaves.
-* Hold slack at the fast corner after routing sits at +16 to +22 ps in this
-  revision's layouts (the float adder block's +16 ps and the weight bank's
-  +17 ps among them), under the 25 ps
+* Hold slack at the fast corner after routing sits at +9 to +23 ps in this
+  revision's layouts (the pivot's +9 ps on the input path from
+  ``gram_value[13]``, pre-steering's +10 ps, the float adder block's +16 ps and
+  the weight bank's +17 ps among them), under the 25 ps
   margin to which the clock tree stage repairs it, because extraction after
   routing moves it. No layout has negative hold.
 * Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the streaming model
