@@ -740,6 +740,10 @@ on a 24 GB machine shared with other jobs. Detailed routing took 5.2 GB for the
 combiner lane and 8.0 GB for the weight bank (about 2 hours each with two
 threads), and more than 13 GB for the first adder tree level and 15.2 GB for
 the write unit at 2% utilization, both killed there by the out-of-memory killer.
+With two threads, it took 6.4 GB and 81 minutes for the ingest alignment line,
+9.4 GB and 100 minutes for the pivot from its blocks, and 1.4 GB and 7 minutes
+for the converter block. The covariance estimator's run reached 20.6 GB with
+four threads in its first pass.
 
 Before the port delays took the reference pin, a port's 20 ps minimum delay
 started at the ideal clock edge while the flops it loads saw the tree's whole
