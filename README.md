@@ -73,10 +73,11 @@ table above). `make pnr` lays out one module at a time through the OpenROAD flow
 on ASAP7 from one configuration and one SDC, at the slow (WC) and fast (BC)
 corners. Units above 40,000 cells are laid out at a reduced size through their
 own parameters or as their sub-modules, and parts whose own logic stays above
-that limit are not laid out and stand with their synthesis timing. The method,
-every layout with its figures are in `doc/implementation.rst`, and the misses in
-`doc/known_issues.rst`. Which parts are laid out how (`make pnr`, routed, 0 DRC
-and no negative setup or hold slack at WC and BC wherever the result says pass):
+that limit are not laid out and stand with their synthesis timing. The method
+and every layout with its figures are in `doc/implementation.rst`, and the
+misses in `doc/known_issues.rst`. The table below says which parts are laid out
+how. A pass is routed, with no DRC violation and no negative setup or hold slack
+at WC and BC (`make pnr`).
 
 | unit | laid out as | result |
 | --- | --- | --- |
@@ -97,9 +98,11 @@ and no negative setup or hold slack at WC and BC wherever the result says pass):
 
 ## Build and test
 
-The project needs Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
-SymbiYosys, eqy, GCC, ccache and Python 3.11 with NumPy and SciPy. `.ci/run`
-installs ccache with apt-get and NumPy and SciPy with pip. The full check, as CI
+The CI targets need Verilator 5.052, slang, Yosys 0.69 with `read_slang`,
+SymbiYosys, eqy, GCC, make, ccache and Python 3.11 with NumPy and SciPy. The
+targets outside CI also need the OpenROAD flow scripts with the ASAP7 platform
+(`FLOW_HOME`) and Icarus Verilog 13. `.ci/run` installs GCC, make and ccache with
+apt-get where they are missing, and NumPy and SciPy with pip. The full check, as CI
 runs it:
 
 ```
@@ -144,7 +147,10 @@ make lint test elab coverage formal mutants-ci
   `make gate-test-solver-parts` runs the solver's parts one at a time with the
   rest of the solver in RTL.
 - `make pnr`: place and route of one module through the OpenROAD flow, with
-  timing at both corners (`PNR_TOP`, `PNR_PARAMS`), outside CI.
+  timing at both corners (`PNR_TOP`, `PNR_PARAMS`, `PNR_BLOCK`, `PNR_MACROS`),
+  outside CI. `make pnr-synth` runs a layout's synthesis alone to check its size,
+  and `make pnr-clean` removes its folder, which a change of RTL, configuration or
+  SDC needs, because a run picks up where an earlier one stopped.
 
 ### CI
 
