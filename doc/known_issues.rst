@@ -196,15 +196,13 @@ Weaknesses
   a restart after an abort and of the beams reported (``adapt_abort_restart``,
   ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
-  comes only from ``make test-soak``, which is run by hand outside CI.
+  comes only from ``make test-soak``, which is run by hand outside CI. Its last
+  run covered every test but ``round_floor`` on seeds 1 to 10.
 * The mutant table has no row in the combiner, pre-steering or the register
   file (its one register-file row, M22, was dropped with its line), so no fault of
   those units is planted.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
-* ``make test-soak`` was last run when the suite had 45 tests. The 39 tests
-  added since (``reset_first``, ``int_edges``, three ``meet_*`` tests and 34
-  ``adapt_*`` tests) have run only on their CI seeds.
 * Four solver branches are not hit in ``make coverage`` (the write unit's
   ``ST_META`` hold, the control's window end during a solve, and the sequencer's
   ``SC_ROWS`` and ``SC_COL`` waits). The coverage notes give each with its

@@ -1264,6 +1264,36 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
        part one at a time
      - ``make gate-reset``, ``make gate-reset-solver-parts``
 
+The soak ran every top-level test whose stimulus depends on ``+SEED`` on
+seeds 1 to 10. The seed starts both generators of the testbench, one for test
+decisions and register data and one for lane data and gaps, and selects the
+scenario that an ``adapt_*`` test replays. Every test but ``round_floor`` takes
+its stimulus from at least one of these. We left out ``round_floor`` alone,
+because its lane patterns and writes are fixed and its seed changes only the
+power-up state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - item
+     - result
+   * - command
+     - ``nice -n 15 make test-soak SOAK_SEEDS=10 TB_PAR=4 TB_JOBS=4
+       SOAK_TESTS="..."``, with the 83 tests of the default list
+   * - revision
+     - ``8f131c1``
+   * - tests and seeds
+     - 83 tests (31 streaming, 52 adaptive), seeds 1 to 10
+   * - runs
+     - 830 of 830 planned
+   * - passed
+     - 830, with 14,225,035 checks and no ``KNOWN`` check
+   * - failed
+     - none
+   * - wall time
+     - 2 h 4 min, four simulations at a time beside layout runs
+
 Figures measured by single tests on the present RTL:
 
 .. list-table::
@@ -1359,7 +1389,7 @@ Limits and open checks
 *Known issues* (section Weaknesses) lists these limits, which are not repeated
 here:
 
-* the seeds that CI runs, and the last soak, which ran with 45 tests
+* the seeds that CI runs
 * the engine outcomes and constraint RAM reads that the streaming model leaves
   open once the engine has run, and the bounds to which the testbench checks
   them
