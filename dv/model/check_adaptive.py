@@ -127,6 +127,7 @@ TEST_CASES = {
     "adapt_status_change": "adapt_i2",
     "adapt_meet_solve_end_beam1": "adapt_i3",
     "adapt_meet_done_beam1": "adapt_i1",
+    "adapt_hold_sweep": "adapt_i3",
 }
 
 
@@ -295,6 +296,10 @@ class Solve:
         self.wrote = False
         self.done_cycle = None
         self.result = None
+        self.holds = {}  # cycle -> beams whose engine hold the testbench forced high
+        self.delay = 0  # cycles by which forced holds move the write phase
+        self.held = []  # forced hold cycles inside the write phase
+        self.hold_conflict = False  # a beam left or an abort came in a held write phase
 
     def schedule(self):
         """Shadow writes of the solve from the write phase table (Solve and result).
@@ -304,6 +309,10 @@ class Solve:
         keeps the weights written up to the clear and ends the slot two cycles
         later. The solve ends at its last write, at a clear of beam 1 between
         beam 0's last write and its own first, or with the phase if no beam wrote.
+
+        A hold of beam b forced high in a cycle in which a write of beam b is on
+        the port keeps that write back, and the whole phase waits one cycle. A
+        forced hold in a cycle without a write of its beam moves nothing.
         """
         start = self.end_cycle + WRITE_PHASE
         last_write = None
@@ -335,6 +344,40 @@ class Solve:
         if end is None:
             end = last_write if last_write is not None else self.phase_end
         self.done_cycle = end
+        self.apply_holds()
+
+    def apply_holds(self):
+        """Move the write schedule behind the forced holds, cycle by cycle.
+
+        A clear of ADAPTIVE within a held phase is not modelled, so it marks
+        the solve and the check fails.
+        """
+        start = self.end_cycle + WRITE_PHASE
+        port = {}
+        for b, slot in self.slots.items():
+            for when in slot["writes"] + [slot["scale"]]:
+                if when is not None:
+                    port[when] = b
+        moved = {}
+        real = start
+        for cycle in range(start, self.phase_end + 1):
+            beam = port.get(cycle)
+            while beam is not None and self.holds.get(real, 0) >> beam & 1:
+                real += 1
+            moved[cycle] = real
+            real += 1
+        self.delay = moved[self.phase_end] - self.phase_end
+        self.held = sorted(c for c in self.holds if start <= c <= moved[self.phase_end])
+        if not self.held:
+            return
+        if self.leaves:
+            self.hold_conflict = True
+        for slot in self.slots.values():
+            slot["writes"] = [moved[when] for when in slot["writes"]]
+            if slot["scale"] is not None:
+                slot["scale"] = moved[slot["scale"]]
+        self.done_cycle = moved.get(self.done_cycle, self.done_cycle)
+        self.phase_end = moved[self.phase_end]
 
     def last_write(self, b):
         """Cycle of beam b's last shadow write, None if it writes nothing."""
@@ -575,6 +618,8 @@ class Checker:
         for solve in self.solves:
             if solve.end_cycle is None or solve.aborted:
                 continue
+            if solve.held and solve.end_cycle + WRITE_PHASE <= cycle <= solve.phase_end:
+                solve.hold_conflict = True
             if solve.done_cycle is None or cycle < solve.done_cycle:
                 solve.aborted = True
                 self.figure(f"solve {solve.number} aborted in cycle {cycle}")
@@ -949,6 +994,7 @@ class Checker:
 
     def start_window(self, cycle, position):
         solve = Solve(len(self.solves_all), cycle, position)
+        solve.holds = self.log.holds
         self.start_passed = False
         self.solves.append(solve)
         self.solves_all.append(solve)
@@ -988,6 +1034,7 @@ class Checker:
                                                    "auto": None, "to": None})
                 solve.swap_offset = self.swap_offset
                 solve.schedule()
+                self.figure_holds(solve)
             # loading at the read-out start
             if solve.end_cycle is not None and solve.result is None and \
                     cycle == solve.end_cycle + READOUT_START:
@@ -996,6 +1043,20 @@ class Checker:
             # last result written
             if solve.done_cycle == cycle and solve.result not in (None, "unknown"):
                 self.finish_solve(solve, cycle)
+
+    def figure_holds(self, solve):
+        if not solve.held:
+            return
+        runs = []
+        for when in solve.held:
+            if runs and when == runs[-1][1] + 1 and solve.holds[when] == runs[-1][2]:
+                runs[-1][1] = when
+            else:
+                runs.append([when, when, solve.holds[when]])
+        spans = ", ".join(f"beams 0b{mask:02b} in c + {first - solve.end_cycle} to "
+                          f"c + {last - solve.end_cycle}" for first, last, mask in runs)
+        self.figure(f"solve {solve.number}: hold forced for {spans}, write phase moved by "
+                    f"{solve.delay} cycles, last write in c + {solve.done_cycle - solve.end_cycle}")
 
     def config_point(self, solve, cycle):
         """A waiting commit starts its copy four cycles after the start beat, or
@@ -1141,6 +1202,9 @@ class Checker:
             self.figure(f"solve {solve.number}: window from position {solve.start_position} "
                         f"did not end")
             return
+        if solve.held:
+            self.check(not solve.hold_conflict, f"solve {solve.number}: a forced hold in a "
+                       f"write phase that an abort or a clear of ADAPTIVE cuts is not modelled")
         if solve.aborted:
             return
         if solve.result is None and epoch["cut"]:
@@ -1407,11 +1471,13 @@ class Checker:
         expected = solve.done_cycle - solve.end_cycle
         start = solve.end_participants
         if list(start) == solve.participants:
-            self.check(expected == SOLVE_CYCLES[start], f"solve {solve.number}: schedule gives "
-                       f"{expected} clocks, the specification's table {SOLVE_CYCLES[start]}")
+            self.check(expected - solve.delay == SOLVE_CYCLES[start],
+                       f"solve {solve.number}: schedule gives {expected} clocks with "
+                       f"{solve.delay} held, the specification's table {SOLVE_CYCLES[start]}")
             if seen not in self.cycles_by_set.setdefault(start, set()):
+                held = f" plus {solve.delay} held" if solve.delay else ""
                 self.figure(f"SOLVE_CYCLES {seen} with beams {list(start)} taking part, "
-                            f"specified {SOLVE_CYCLES[start]}")
+                            f"specified {SOLVE_CYCLES[start]}{held}")
             self.cycles_by_set[start].add(seen)
         self.check(seen == expected, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected "
                    f"{expected} for solve {solve.number} (beams {list(start)} at the window "

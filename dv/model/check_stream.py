@@ -18,8 +18,13 @@ def report(path, verbose):
     log = parse_log(path)
     model = StreamModel(log)
     model.run_log()
-    status = "PASS" if model.failed == 0 and model.passed > 0 else "FAIL"
+    # the engine hold is modelled by the adaptive checker only
+    held = bool(log.holds)
+    status = "PASS" if model.failed == 0 and model.passed > 0 and not held else "FAIL"
     lines = [f"{status} {log.test} seed {log.seed}: {model.passed} passed, {model.failed} failed"]
+    if held:
+        lines.append(f"    the log forces the engine hold in {len(log.holds)} cycles, which "
+                     f"this model does not check")
     if model.passed == 0:
         lines.append("    nothing was compared")
     for line in log.measured:

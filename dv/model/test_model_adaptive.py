@@ -530,6 +530,59 @@ def test_checker_rules(res):
         res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} after an abort in c + 500: "
                   f"0x{got:x}, expected 0x{want:x}")
 
+    # write phase behind a forced engine hold (Solve and result)
+    c = 1000
+    cases = [
+        ((0, 1), {}, 0, 13101, 13167, 13231, "no hold"),
+        ((0, 1), {13101: 1}, 1, 13102, 13168, 13232, "beam 0 held at its first word"),
+        ((0, 1), dict.fromkeys(range(13098, 13105), 1), 4, 13105, 13171, 13235,
+         "beam 0 held from three cycles before the phase"),
+        ((0, 1), dict.fromkeys(range(13164, 13171), 3), 7, 13101, 13174, 13238,
+         "both beams held from beam 0's last weight"),
+        ((0, 1), dict.fromkeys(range(13164, 13171), 2), 4, 13101, 13171, 13235,
+         "beam 1 held from beam 0's last weight"),
+        ((0, 1), dict.fromkeys(range(13101, 13108), 2), 0, 13101, 13167, 13231,
+         "beam 1 held over beam 0's first words"),
+        ((0, 1), {13166: 1}, 0, 13101, 13167, 13231, "beam 0 held in its slot's last cycle"),
+        ((0, 1), {13231: 2, 13232: 2}, 2, 13101, 13167, 13233, "beam 1 held at its scale"),
+        ((1,), {13103: 2, 13104: 2}, 2, None, 13105, 13169, "beam 1 alone, held at its first"),
+        ((0,), {13166: 2, 13167: 2}, 0, 13101, None, 13165, "beam 0 alone, beam 1 held"),
+    ]
+    for beams, holds, delay, first0, first1, last, what in cases:
+        solve = chk.Solve(0, 0, 0)
+        solve.end_cycle = c
+        solve.end_participants = beams
+        solve.participants = list(beams)
+        solve.holds = {c + offset: mask for offset, mask in holds.items()}
+        solve.schedule()
+        firsts = [solve.slots[b]["writes"][0] - c if solve.slots[b]["writes"] else None
+                  for b in range(2)]
+        got = (solve.delay, firsts[0], firsts[1], solve.done_cycle - c)
+        want = (delay, first0, first1, last)
+        res.check(got == want, f"{what}: delay, first writes and last write {got}, expected "
+                  f"{want}")
+        phase_end = solve.phase_end - c
+        want_end = (13234 if len(beams) == 2 else 13170) + delay
+        res.check(phase_end == want_end, f"{what}: write phase ends in c + {phase_end}, "
+                  f"expected c + {want_end}")
+    solve = chk.Solve(0, 0, 0)
+    solve.end_cycle = c
+    solve.end_participants = (0, 1)
+    solve.participants = [0, 1]
+    solve.holds = {c + 13133 + n: 1 for n in range(7)}
+    solve.schedule()
+    got = [solve.slots[0]["writes"][i] - c for i in (31, 32, 63)] + [solve.slots[0]["scale"] - c]
+    res.check(got == [13132, 13140, 13171, 13172], f"beam 0 held at word 32: words 31, 32, 63 "
+              f"and scale in c + {got}, expected [13132, 13140, 13171, 13172]")
+    for cycle, want in ((c + 13237, 12), (c + 13238, 8), (c + 13239, 8), (c + 13240, 0)):
+        got = chk.engine_status([solve], [], cycle)
+        res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} with 7 cycles held: "
+                  f"0x{got:x}, expected 0x{want:x}")
+    solve.leaves = {1: c + 13180}
+    solve.schedule()
+    res.check(solve.hold_conflict, "a clear of ADAPTIVE in a held write phase is marked "
+              "as not modelled")
+
     # byte merging of a register write with partial strobes
     res.check(chk.merge(563, 0x0000_0110, 0b0001) & 0x3FF == 0x210,
               "WIN_INTERVAL low byte merged onto 563")

@@ -318,6 +318,7 @@ class Log:
         self.measured = []
         self.errors = []
         self.end = None
+        self.holds = {}  # cycle -> beams whose engine hold the testbench forced high
 
 
 def parse_log(path):
@@ -353,6 +354,8 @@ def parse_log(path):
                     }
                 elif kind == "O":
                     log.outs[int(field[2])][int(field[1])] = (int(field[3], 16), int(field[4], 16))
+                elif kind == "H":
+                    log.holds[int(field[1])] = int(field[2])
                 elif kind == "M":
                     log.measured.append(" ".join(field[1:]))
                 elif kind == "X":
