@@ -171,6 +171,34 @@ module ayb_tb;
     end
   end
 
+  // FORCED ENGINE HOLD
+  // The weight bank's hold on the engine's write port is forced from here,
+  // because no port sequence raises it while a beam that takes part is
+  // written. Only the selected bits are forced, just after the rising edge as
+  // the inputs change. A net that the simulator merges with a flop keeps a
+  // released value until the flop's next clock, so the hold is handed back
+  // low for the first half of the cycle after the forced ones and released
+  // at the falling edge.
+  longint hold_first = 0;  // first cycle of the forced hold
+  int hold_length = 0;
+  logic [1:0] hold_beams = 2'b00;
+  bit hold_on = 1'b0;
+
+  always @(posedge clk) begin
+    #1;
+    hold_on = hold_length > 0 && cycle >= hold_first && cycle < hold_first + longint'(hold_length);
+    if (hold_on) begin
+      if (hold_beams[0]) force u_dut.wb_sol_hold[0] = 1'b1;
+      if (hold_beams[1]) force u_dut.wb_sol_hold[1] = 1'b1;
+    end else if (hold_length > 0 && cycle == hold_first + longint'(hold_length)) begin
+      if (hold_beams[0]) force u_dut.wb_sol_hold[0] = 1'b0;
+      if (hold_beams[1]) force u_dut.wb_sol_hold[1] = 1'b0;
+      @(negedge clk);
+      release u_dut.wb_sol_hold[0];
+      release u_dut.wb_sol_hold[1];
+    end
+  end
+
   // PORT LOG
   // The first record is forced by a flag, because --x-assign unique would
   // replace an X start value of last_rst with a random one.
@@ -203,6 +231,7 @@ module ayb_tb;
         );
       if (beam0_tvalid) $fdisplay(log_fd, "O %0d 0 %016h %01h", cycle, beam0_tdata, beam0_tuser);
       if (beam1_tvalid) $fdisplay(log_fd, "O %0d 1 %016h %01h", cycle, beam1_tdata, beam1_tuser);
+      if (hold_on && hold_beams != 2'b00) $fdisplay(log_fd, "H %0d %0d", cycle, hold_beams);
     end
   end
 
@@ -468,6 +497,7 @@ module ayb_tb;
     `include "ayb_tb_commit.svh"
     `include "ayb_tb_edges.svh"
     `include "ayb_tb_interval.svh"
+    `include "ayb_tb_hold.svh"
   endclass
 
   // MAIN
