@@ -234,6 +234,10 @@ Weaknesses
 * A restart after an abort is driven only with the abort in c + 1 and the
   restart in c + 4, with no lane gaps (``adapt_abort_restart``). Aborts later in
   the read-out are not driven.
+* The engine hold during a beam's writes is reached only by forcing it from the
+  testbench (``adapt_hold_sweep``), with both beams taking part and on seed 1.
+  A held write phase cut by an abort or a clear of ADAPTIVE is not modelled,
+  and the adaptive checker fails such a run instead of checking it.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a

@@ -94,6 +94,10 @@ marked decimal.
    * - ``O``
      - cycle, beam (decimal), ``tdata`` (16 digits), ``tuser``
      - every cycle in which that beam's ``tvalid`` is high
+   * - ``H``
+     - cycle, beams whose engine hold the testbench forces high (decimal, bit b
+       for beam b)
+     - every cycle of a forced hold (``adapt_hold_sweep``)
    * - ``M``
      - free text
      - a figure measured by the testbench
@@ -177,6 +181,8 @@ solve (``lcmv.py``). It checks:
   part, and so the adaptation time of at most 14,400 clocks
 * the shadow write schedule, the shadow words left by a clear of ADAPTIVE or an
   abort, and the beams reported in SOLVE_STATUS
+* the write phase behind a forced engine hold, from the ``H`` records (see
+  ``adapt_hold_sweep``)
 * SOLVE_STATUS, WIN_END, ENGINE_STATUS, BEAM_STATUS (LIVE, HOST_OWNS, AUTO,
   SHADOW_BUSY, COMMIT_BUSY) and every INT_STATUS and ELEM_SAT bit, each in every
   read, at the cycles of the specification
@@ -458,7 +464,8 @@ Features
        ``adapt_commit_gap``, ``adapt_commit_point``, ``regs_refuse``
    * - solve, status and beams reported (*Solve and result*)
      - ``adapt_time``, ``adapt_status_change``, ``adapt_leave_fault``,
-       ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``
+       ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``,
+       ``adapt_hold_sweep``
    * - faults and fallback (*Faults and fallback*)
      - ``adapt_dead``, ``adapt_dead_first``, ``adapt_dead_last``,
        ``adapt_fallback_qw``, ``adapt_beam1_fault``, ``adapt_range_fault``,
@@ -841,6 +848,21 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
      - 1
      - WIN_INTERVAL writes behind the count, constraint RAM reads during copies,
        WIN_END and ENGINE_STATUS at their edges
+   * - ``adapt_hold_sweep``
+     - 1
+     - the engine hold forced for 1, 2 or 7 cycles at one point of the write
+       phase in each of 12 solves of both beams, with reads at the moved end
+       of the solve
+
+No port sequence can raise the weight bank's hold on the engine's writes while
+a beam that takes part is written, because such a beam is swapped only before
+its window-end beat or after its own last write. ``adapt_hold_sweep`` therefore
+forces the hold net between the weight bank and the solver from the testbench.
+A hold of beam b in a cycle with a write of beam b on the port keeps the whole
+write phase back by one cycle, and the checker moves the later writes, the
+solve end, SOLVE_CYCLES, the status cycles and the automatic swap with it. A
+held write phase cut by an abort or a clear of ADAPTIVE is not modelled and
+fails the check.
 
 ``adapt_pivot_last`` needs directed data because the plant model's only exact
 rank loss, a dead element, faults at the element's first index. Index 63 is
@@ -1318,6 +1340,10 @@ Figures measured by single tests on the present RTL:
    * - ``adapt_leave_fault``
      - 1,124 checks. Beam 1 swaps late to its fallback, SOLVE_STATUS reads 0,
        and BEAM1_FAULT and BEAM1_DISCARD stay clear
+   * - ``adapt_hold_sweep``
+     - 5,577 checks in 12 solves. SOLVE_CYCLES reads 13,232, 13,233, 13,235
+       and 13,238 after holds that move the write phase by 1, 2, 4 and 7
+       cycles, and 13,231 after the three holds that move nothing
 
 To show that the exact-cycle rules can fail, we ran altered copies of the
 adaptive checker and the streaming model on the logs of the tests that read
