@@ -214,7 +214,7 @@ Weaknesses
   ``a_t_read_one_beam``.
 * The CI time aim of half an hour is missed. This revision's ``.ci/run`` took
   3,728 s on 8 cores shared with three layouts, and the last run on a less
-  loaded machine took 1,832 s with 125 of the present 139 top-level runs.
+  loaded machine took 1,832 s with 125 of the present 140 top-level runs.
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).

@@ -1410,8 +1410,11 @@ Further limits:
   ``adapt_leave_fault``), the exact-cycle streaming model, the closed rules of
   the adaptive checker and the bound of 511 wait states. The 63 streaming runs
   were made with the exact-cycle model but before that bound.
-* The present adaptive checker has run on seed 1 of every adaptive test. The 24
-  runs on seed 2 last passed in the CI run, with the checker of that time.
+* The adaptive checker ran on seed 1 of every adaptive test before it took the
+  forced engine hold. With the hold rule it has run on ``adapt_hold_sweep``,
+  ``adapt_time`` and ``adapt_meet_done_both``, and on the logs of the last two
+  it prints the same report as before. The 24 runs on seed 2 last passed in the
+  CI run, with the checker of that time.
 * The adaptive checker holds an accepted shadow write only within a bound
   (``WAITS_MAX`` of the streaming model), because it does not model the shadow
   holds. Every other access class it holds to the exact cycle.
