@@ -1349,7 +1349,9 @@ To show that the exact-cycle rules can fail, we ran altered copies of the
 adaptive checker and the streaming model on the logs of the tests that read
 each rule, each copy with one rule moved, mostly by one cycle. Every copy gave
 at least one miss except ARM_CANCEL one cycle early, which no read can reach.
-The copies are not kept.
+The copies are not kept. The log of ``adapt_hold_sweep`` gives 49 misses with
+its ``H`` records removed, 30 and 24 with each record moved one cycle earlier
+or later, and 14 with every record set for both beams.
 
 Faults found by these tests and since fixed:
 
