@@ -293,6 +293,13 @@ Ownership of the shadow
   the bank that goes live, and a later one is held, taken no earlier than cycle
   c + 9 and completes no earlier than cycle c + 10. SHADOW_BUSY is high in cycles
   c + 2 to c + 8.
+* The engine's writes are never held in practice. A beam that takes part in a
+  solve made its last swap at most 14,400 valid beats after the previous window
+  end, and the window of this solve ends at least 16,320 valid beats after that
+  window end. An adaptive beam cannot be armed, and a manual swap made before
+  ADAPTIVE was set is over long before the write phase, which starts 13,101
+  cycles after the window end. The hold of an engine write can therefore be
+  reached only from inside the block (see *Weight solver*).
 * The live bank can never be written. LIVE_W, LIVE_SCALE and LIVE_TTD read it.
 
 Adaptive engine
