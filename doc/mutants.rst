@@ -61,6 +61,11 @@ picked, again with ``shuf``, among the operators that apply to its line:
 * add one to a decimal constant (subtract one when it is already at the top of its
   width).
 
+``draw --unit U --control C --datapath D`` draws C control and D datapath rows
+from the lines of unit U alone. The byte stream of such a draw is derived from
+the seed and the unit name, so each unit has its own stream and its draw does
+not depend on the lines of the other units.
+
 Operators act only on the right-hand side or the condition, and never inside a
 bit select or a replication count, so that a mutant keeps its widths and builds.
 

@@ -244,10 +244,12 @@ def read_table():
     return rows
 
 
-def random_source():
+def random_source(unit=""):
+    # A draw within one unit reads its own stream, so it does not depend on other units' lines.
     WORK.mkdir(parents=True, exist_ok=True)
-    path = WORK / "random_source.bin"
-    stream = b"".join(hashlib.sha256(SEED + count.to_bytes(4, "big")).digest() for count in range(32768))
+    seed = SEED + (f" {unit}".encode() if unit else b"")
+    path = WORK / (f"random_source_{unit}.bin" if unit else "random_source.bin")
+    stream = b"".join(hashlib.sha256(seed + count.to_bytes(4, "big")).digest() for count in range(32768))
     path.write_bytes(stream)
     return path
 
@@ -264,16 +266,21 @@ def default_test(unit):
             "regs": "test-top TB_TESTS=regs_basic:1"}.get(unit, "test-top TB_TESTS=random_config:1")
 
 
-def draw(per_class):
-    """Add per_class rows of each class, never touching rows already in the table."""
-    source = random_source()
+def draw(counts, unit=""):
+    """Add counts[class] rows of each class, from one unit or from all, never touching rows
+    already in the table."""
+    source = random_source(unit)
     existing = read_table() if TABLE.exists() else []
     used = {(row["file"], row["old"].strip()) for row in existing}
     pool = {}
     for path, number, raw, cls, start, ops in candidates(ROOT):
+        if unit and unit_of(path) != unit:
+            continue
         key = f"{path.relative_to(ROOT)}:{number}"
         pool[key] = (path, number, raw, cls, start, ops)
-    picks = shuf([str(value) for value in range(1000)], source, ["-n", str(4 * per_class)])
+    if not pool:
+        sys.exit(f"no candidate lines in unit {unit}")
+    picks = shuf([str(value) for value in range(1000)], source, ["-n", str(2 * sum(counts.values()))])
     new_rows = []
     next_id = max([int(row["id"][1:]) for row in existing], default=0) + 1
     for cls in ("control", "datapath"):
@@ -282,7 +289,7 @@ def draw(per_class):
         for key in order:
             path, number, raw, _, start, ops = pool[key]
             rel = str(path.relative_to(ROOT))
-            if taken == per_class or (rel, raw.strip()) in used:
+            if taken == counts[cls] or (rel, raw.strip()) in used:
                 continue
             op = ops[int(picks[len(new_rows)]) % len(ops)]
             new = apply_operator(op, raw, start)
@@ -292,6 +299,8 @@ def draw(per_class):
             used.add((rel, raw.strip()))
             next_id += 1
             taken += 1
+        if taken < counts[cls]:
+            sys.exit(f"only {taken} new {cls} lines in unit {unit or 'any'}, {counts[cls]} asked")
     with TABLE.open("a") as handle:
         if not existing:
             handle.write("# Deliberate test bugs: each row is a fault planted on purpose in a copy of the RTL.\n")
@@ -565,6 +574,9 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     add = sub.add_parser("draw")
     add.add_argument("--per-class", type=int, default=15)
+    add.add_argument("--unit", default="", help="draw from this unit only, with its own random stream")
+    add.add_argument("--control", type=int, help="control rows, in place of --per-class")
+    add.add_argument("--datapath", type=int, help="datapath rows, in place of --per-class")
     go = sub.add_parser("run")
     go.add_argument("--units", default="")
     go.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 for the cores over the build jobs")
@@ -583,7 +595,9 @@ def main():
         TABLE = (ROOT / args.table).resolve()
         WORK = WORK / TABLE.stem
     if args.command == "draw":
-        draw(args.per_class)
+        counts = {"control": args.per_class if args.control is None else args.control,
+                  "datapath": args.per_class if args.datapath is None else args.datapath}
+        draw(counts, args.unit)
         return 0
     BUILD_JOBS = args.build_jobs
     ERROR_LIMIT = args.error_limit
