@@ -197,9 +197,6 @@ Weaknesses
   ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI.
-* The mutant table has no row in the combiner, pre-steering or the register
-  file (its one register-file row, M22, was dropped with its line), so no fault of
-  those units is planted.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
 * ``make test-soak`` was last run when the suite had 45 tests. The 39 tests

@@ -218,6 +218,44 @@ This revision's ``.ci/run``, in a clean clone with the present tests and
 checkers, gave the same result: 28 of 30 rows killed, M21 and M24 proved
 equivalent, none left unexplained.
 
+The combiner, pre-steering and the register file had no row until
+``draw --unit`` added ten, M33 to M42, with these counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - unit
+     - control
+     - datapath
+     - rows
+   * - combiner
+     - 2
+     - 2
+     - M33 to M36
+   * - presteer
+     - 2
+     - 1
+     - M37 to M39, every candidate line of the unit
+   * - regs
+     - 1
+     - 2
+     - M40 to M42
+
+The table now holds 40 rows, 20 of each class. The new rows were committed first
+and then run with ``python3 scripts/mutants.py run --jobs 2 --build-jobs 2 M33
+M34 M35 M36 M37 M38 M39 M40 M41 M42``. The baseline passed ``round_floor``,
+``random_config`` and ``regs_basic`` on seed 1, and all ten rows were killed by
+their named tests. M33 and M34 name ``round_floor`` in place of the draw's
+default ``random_config``, because they change the rounding ties and the lower
+range edge that it drives. A row took 97 to 589 seconds on a machine shared with
+layout runs. M33, which takes the sticky bit from the whole accumulator, rounds
+up the ties of ``round_floor`` whose floor is even. M34 saturates every negative
+output, so the beam overflow bits of INT_STATUS are set where the model expects
+none. M41 swaps the local and the forwarded read data and fires
+``a_fetch_data``, the formal mirror checker's assertion on forwarded read data.
+The combiner and pre-steering rows now run in ``make mutants-ci`` as well.
+
 The result column below quotes the first failure of the run in which each row
 was first killed. M03, M07 and M20 now stop first on the assertions named above.
 
@@ -417,3 +455,63 @@ was first killed. M03, M07 and M20 now stop first on the assertions named above.
      - swap branches
      - ``make test-solver``
      - killed: FAIL: case 0 (two interferers, K 1 and 4) status: status 00200004, model 00000000
+   * - M33
+     - combiner
+     - control
+     - drop term
+     - ``make test-top TB_TESTS=round_floor:1``
+     - killed: MISMATCH beam 0 beat from cycle 42 (positions 2, 3, index 2, tags [1, 1]) seen in cycle 60: expected tdata 80000000fe007ffe ..., seen tdata 80000000fe007fff ...
+   * - M34
+     - combiner
+     - control
+     - and or
+     - ``make test-top TB_TESTS=round_floor:1``
+     - killed: MISMATCH read 0x0010 in cycle 191: expected pslverr 0 data 0x00000030 ..., seen pslverr 0 data 0x0000003c
+   * - M35
+     - combiner
+     - datapath
+     - add sub
+     - ``make test-top TB_TESTS=random_config:1``
+     - killed: MISMATCH beam 0 beat from cycle 518 (positions 18, 19, index 18, tags [1, 1]) seen in cycle 536: expected tdata 00f5144e120ffce9 ..., seen tdata 000400510048fff4 ...
+   * - M36
+     - combiner
+     - datapath
+     - add sub
+     - ``make test-top TB_TESTS=random_config:1``
+     - killed: MISMATCH beam 0 beat from cycle 518 ...: expected tdata 00f5144e120ffce9 ..., seen tdata 1b74144ef7edfce9 ...
+   * - M37
+     - presteer
+     - control
+     - flip constant bit
+     - ``make test-top TB_TESTS=random_config:1``
+     - killed: MISMATCH beam 0 beat from cycle 518 ...: expected tdata 00f5144e120ffce9 ..., seen tdata 09feeb30d21022a2 ...
+   * - M38
+     - presteer
+     - control
+     - invert condition
+     - ``make test-top TB_TESTS=random_config:1``
+     - killed: MISMATCH beam 0 beat from cycle 518 ...: expected tdata 00f5144e120ffce9 ..., seen tdata 007a00e304990405 ...
+   * - M39
+     - presteer
+     - datapath
+     - swap branches
+     - ``make test-top TB_TESTS=random_config:1``
+     - killed: MISMATCH beam 0 beat from cycle 518 ...: expected tdata 00f5144e120ffce9 ..., seen tdata f16c01b30a40f790 ...
+   * - M40
+     - regs
+     - control
+     - drop term
+     - ``make test-top TB_TESTS=regs_basic:1``
+     - killed: MISMATCH read 0x2000 in cycle 292: expected pslverr 0 data 0x00000000 ..., seen pslverr 1 data 0x00000000
+   * - M41
+     - regs
+     - datapath
+     - swap branches
+     - ``make test-top TB_TESTS=regs_basic:1``
+     - killed: [551433] %Error: ayb_formal_mirror_chk.sv:606: Assertion failed in ayb_tb.u_dut.u_regs.u_formal_mirror.a_fetch_data
+   * - M42
+     - regs
+     - datapath
+     - and or
+     - ``make test-top TB_TESTS=regs_basic:1``
+     - killed: MISMATCH read 0x0100 in cycle 58: expected pslverr 0 data 0x00004000 ..., seen pslverr 1 data 0x00000000

@@ -1373,7 +1373,6 @@ here:
 * coverage types and the four solver branches not hit
 * the gate-level runs not made and the checkers dropped at gate level
 * header macros without a localparam
-* units without mutant rows
 
 Further limits:
 

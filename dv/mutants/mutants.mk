@@ -1,5 +1,5 @@
 # Units whose own tests pass in this landing. Only their rows run in CI.
-MUTANTS_CI_UNITS := cov fp solver wbank ingest regs
+MUTANTS_CI_UNITS := cov fp solver wbank ingest regs combiner presteer
 
 # Rows run side by side, as many as the cores allow with two compile jobs each.
 MUTANTS_RUN := $(PYTHON) scripts/mutants.py run --build $(BUILD) --build-jobs 2
