@@ -1,23 +1,127 @@
 module ayb_solver_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       reg_abort,
-    input logic       cov_win_ready,
-    input logic       sol_cov_rd_en,
-    input logic       sol_cov_release,
-    input logic [1:0] wb_sol_hold,
-    input logic       sol_wb_we,
-    input logic       sol_wb_beam,
-    input logic [1:0] sol_wb_done,
-    input logic       sol_busy
+    input logic        clk,
+    input logic        rst_n,
+    input logic        reg_abort,
+    input logic        cov_win_ready,
+    input logic        sol_cov_rd_en,
+    input logic        sol_cov_release,
+    input logic [ 1:0] wb_sol_hold,
+    input logic        sol_wb_we,
+    input logic        sol_wb_beam,
+    input logic        sol_wb_meta,
+    input logic [ 5:0] sol_wb_addr,
+    input logic [31:0] sol_wb_wdata,
+    input logic [63:0] sol_wb_ttd,
+    input logic [ 1:0] sol_wb_done,
+    input logic [ 1:0] ctl_part,
+    input logic        ctl_write_start,
+    input logic        wr_writing,
+    input logic        sol_busy
 );
 
-  // BANK OWNERSHIP
-  a_no_write_to_held_beam :
-  assert property (@(posedge clk) disable iff (!rst_n) sol_wb_we |-> !wb_sol_hold[sol_wb_beam]);
+  // BANK PORT
+  // The bank takes a write in a cycle in which it is on the port with its beam
+  // still taking part and the hold of that beam low. A held write stays on the
+  // port unchanged, and nothing else moves onto it. The previous cycle is kept
+  // in flops.
+  wire          chk_part = ctl_part[sol_wb_beam];
+  wire          chk_held = sol_wb_we && chk_part && wb_sol_hold[sol_wb_beam];
+  wire          chk_taken = sol_wb_we && chk_part && !wb_sol_hold[sol_wb_beam] && !reg_abort;
+  wire  [103:0] chk_port = {sol_wb_beam, sol_wb_meta, sol_wb_addr, sol_wb_wdata, sol_wb_ttd};
+
+  logic         chk_held_q;
+  logic         chk_left_q;
+  logic         chk_scale_q;
+  logic         chk_beam_q;
+  logic [103:0] chk_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_held_q  <= 1'b0;
+      chk_left_q  <= 1'b0;
+      chk_scale_q <= 1'b0;
+      chk_beam_q  <= 1'b0;
+      chk_port_q  <= '0;
+    end else begin
+      chk_held_q  <= chk_held && !reg_abort;
+      chk_left_q  <= sol_wb_we && !chk_part;
+      chk_scale_q <= chk_taken && sol_wb_meta;
+      chk_beam_q  <= sol_wb_beam;
+      chk_port_q  <= chk_port;
+    end
+  end
+
+  a_held_write_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_held_q |-> sol_wb_we);
+
+  a_held_port_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_held_q |-> chk_port == chk_port_q);
+
+  // A write still on the port after its beam left is dropped, and the beam
+  // writes no more.
+  a_no_write_after_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_left_q |-> !(sol_wb_we && sol_wb_beam == chk_beam_q));
 
   a_done_one_beam :
   assert property (@(posedge clk) disable iff (!rst_n) sol_wb_done != 2'b11);
+
+  a_done_after_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sol_wb_done != 2'b00 |-> chk_scale_q && sol_wb_done == 2'b01 << chk_beam_q);
+
+  a_scale_gives_done :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_scale_q |-> sol_wb_done != 2'b00);
+
+  // WRITE SEQUENCE
+  // Each beam taking part takes weight 0 to 63 in order and then its scale, so
+  // at the end of the write phase it has taken 65 writes, or none if it did not
+  // take part. A beam that leaves stops early, and an abort ends the count.
+  logic [6:0] chk_taken_count[2];
+  logic [1:0] chk_part_start;
+  logic       chk_writing_q;
+  logic       chk_abort_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_taken_count[0] <= '0;
+      chk_taken_count[1] <= '0;
+      chk_part_start <= '0;
+      chk_writing_q <= 1'b0;
+      chk_abort_q <= 1'b0;
+    end else begin
+      chk_writing_q <= wr_writing;
+      chk_abort_q   <= reg_abort;
+      if (reg_abort || ctl_write_start) begin
+        chk_taken_count[0] <= '0;
+        chk_taken_count[1] <= '0;
+        chk_part_start <= ctl_part;
+      end else if (chk_taken) begin
+        chk_taken_count[sol_wb_beam] <= chk_taken_count[sol_wb_beam] + 7'd1;
+      end
+    end
+  end
+
+  wire [6:0] chk_count = chk_taken_count[sol_wb_beam];
+  wire chk_phase_end = chk_writing_q && !wr_writing && !chk_abort_q;
+
+  a_weight_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_taken && !sol_wb_meta |-> chk_count < 7'd64 && sol_wb_addr == chk_count[5:0]);
+
+  a_scale_after_weights :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_taken && sol_wb_meta |-> chk_count == 7'd64 && sol_wb_addr == 6'd0);
+
+  a_beam0_writes_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_phase_end |-> (chk_part_start[0] ? (!ctl_part[0] || chk_taken_count[0] == 7'd65) :
+      chk_taken_count[0] == 7'd0));
+
+  a_beam1_writes_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_phase_end |-> (chk_part_start[1] ? (!ctl_part[1] || chk_taken_count[1] == 7'd65) :
+      chk_taken_count[1] == 7'd0));
 
   // READ-OUT HAND-OVER
   a_read_while_ready :
@@ -373,7 +477,14 @@ bind ayb_solver ayb_solver_chk u_solver_chk (
     .wb_sol_hold    (wb_sol_hold),
     .sol_wb_we      (sol_wb_we),
     .sol_wb_beam    (sol_wb_beam),
+    .sol_wb_meta    (sol_wb_meta),
+    .sol_wb_addr    (sol_wb_addr),
+    .sol_wb_wdata   (sol_wb_wdata),
+    .sol_wb_ttd     (sol_wb_ttd),
     .sol_wb_done    (sol_wb_done),
+    .ctl_part       (ctl_part),
+    .ctl_write_start(ctl_write_start),
+    .wr_writing     (wr_writing),
     .sol_busy       (sol_busy)
 );
 

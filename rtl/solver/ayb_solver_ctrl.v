@@ -355,13 +355,16 @@ module ayb_solver_ctrl (
 
   reg [1:0] ctl_beam_done;  // result of the beam written
 
+  // The bank drops a write that is still on its port in the cycle after the
+  // beam's clear, so that write does not count.
+  wire port_write = sol_wb_we && ctl_part[sol_wb_beam];
   wire wrote = (ctl_last_write != 32'd0);
   wire [1:0] beam_done = ctl_beam_done | sol_wb_done;
   wire words_left = (ctl_part & ~beam_done) != 2'b00;
   wire end_by_write = (ctl_state == ST_WRITE) && wrote && !words_left && !ctl_ended_q;
   wire end_no_write = (ctl_state == ST_FINISH) && !wrote;
   wire ended = ctl_ended_q || end_by_write;
-  wire       last_write = sol_wb_we && sol_wb_meta &&
+  wire       last_write = port_write && sol_wb_meta &&
       ((ctl_part & ~beam_done & ~(2'b01 << sol_wb_beam)) == 2'b00);
   wire finish = reg_abort ? (ctl_counting && ended) : (ctl_state == ST_FINISH);
 
@@ -509,7 +512,7 @@ module ayb_solver_ctrl (
         ctl_last_write <= 32'd0;
       end else if (ctl_counting) begin
         ctl_count <= ctl_count + 32'd1;
-        if (sol_wb_we) begin
+        if (port_write) begin
           ctl_last_write <= ctl_count;
         end
       end

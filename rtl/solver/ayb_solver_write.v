@@ -25,12 +25,12 @@ module ayb_solver_write (
     output reg  [  63:0] wr_t_data,
     // WEIGHT BANK
     input  wire [   1:0] wb_sol_hold,
-    output wire          sol_wb_we,
-    output wire          sol_wb_beam,
-    output wire          sol_wb_meta,
-    output wire [   5:0] sol_wb_addr,
-    output wire [  31:0] sol_wb_wdata,
-    output wire [  63:0] sol_wb_ttd,
+    output reg           sol_wb_we,
+    output reg           sol_wb_beam,
+    output reg           sol_wb_meta,
+    output reg  [   5:0] sol_wb_addr,
+    output reg  [  31:0] sol_wb_wdata,
+    output reg  [  63:0] sol_wb_ttd,
     output reg  [   1:0] sol_wb_done,
     output wire          wr_writing
 );
@@ -66,6 +66,8 @@ module ayb_solver_write (
   reg [6:0] wr_count;
   reg [CONV_LAT-1:0] conv_pipe;
   reg [5:0] conv_idx[0:CONV_LAT-1];
+  reg wr_done_q;
+  reg wr_writing_q;
   integer stage;
 
   // CONVERSION
@@ -111,13 +113,22 @@ module ayb_solver_write (
   end
 
   // SEQUENCE
-  wire        beam_hold = wb_sol_hold[wr_beam];
+  // In ST_WRITE and ST_META the sequence loads the word that the bank port
+  // carries in the next cycle, so it runs one cycle ahead of the port. A write
+  // held by the bank stays on the port and stalls the sequence, and a write whose
+  // beam has left is dropped by the bank, so the sequence moves to the next beam.
   wire        beam_part = wr_part[wr_beam];
   wire [ 5:0] beam_shift = cfg_shift[6*wr_beam+:6];
   wire [ 5:0] beam_eq = cfg_qexp[6*wr_beam+:6];
   wire [ 5:0] beam_e = wr_beam ? beam_exp1 : beam_exp0;
   wire [ 5:0] scale_e = wr_fallback[wr_beam] ? beam_eq : beam_e;
   wire [31:0] stored_word = wr_beam ? buf_t1[64*wr_count[5:0]+:32] : buf_t0[64*wr_count[5:0]+:32];
+
+  wire        port_left = sol_wb_we && !wr_part[sol_wb_beam];
+  wire        port_held = sol_wb_we && wb_sol_hold[sol_wb_beam] && !port_left;
+  wire        port_taken = sol_wb_we && !wb_sol_hold[sol_wb_beam] && !port_left;
+  wire        port_free = !port_left && !port_held;
+  wire        issue = ((wr_state == ST_WRITE) || (wr_state == ST_META)) && beam_part && port_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,15 +139,12 @@ module ayb_solver_write (
       wr_cfg_rd_en <= 1'b0;
       wr_cfg_rd_beam <= 1'b0;
       wr_cfg_rd_addr <= 8'd0;
-      sol_wb_done <= 2'b00;
     end else if (wr_flush) begin
       wr_state <= ST_IDLE;
       conv_pipe <= {CONV_LAT{1'b0}};
       wr_cfg_rd_en <= 1'b0;
-      sol_wb_done <= 2'b00;
     end else begin
       wr_cfg_rd_en <= 1'b0;
-      sol_wb_done <= 2'b00;
       conv_pipe <= {conv_pipe[CONV_LAT-2:0], wr_state == ST_CONVERT};
       case (wr_state)
         ST_IDLE: begin
@@ -156,44 +164,32 @@ module ayb_solver_write (
           end
         end
         ST_DRAIN: begin
-          if (conv_pipe == 0) begin
-            if (!wr_beam) begin
-              wr_beam  <= 1'b1;
-              wr_count <= 7'd0;
-              wr_state <= ST_CONVERT;
-            end else begin
-              wr_beam  <= 1'b0;
-              wr_count <= 7'd0;
-              wr_state <= ST_WRITE;
-            end
+          // Beam 1 leaves a cycle before its last conversion lands, because the
+          // first word read for the port is weight 0 of beam 0.
+          if (!wr_beam && conv_pipe == 0) begin
+            wr_beam  <= 1'b1;
+            wr_count <= 7'd0;
+            wr_state <= ST_CONVERT;
+          end else if (wr_beam && conv_pipe[CONV_LAT-2:0] == 0) begin
+            wr_beam  <= 1'b0;
+            wr_count <= 7'd0;
+            wr_state <= ST_WRITE;
           end
         end
-        ST_WRITE: begin
-          if (!beam_part) begin
+        ST_WRITE, ST_META, ST_NEXT: begin
+          if (port_left || (wr_state == ST_NEXT && !port_held)) begin
+            wr_count <= 7'd0;
+            wr_beam  <= !wr_beam;
+            wr_state <= wr_beam ? ST_IDLE : ST_WRITE;
+          end else if (wr_state == ST_WRITE && !beam_part) begin
             wr_state <= ST_NEXT;
-          end else if (!beam_hold) begin
+          end else if (issue) begin
             wr_count <= wr_count + 7'd1;
-            if (wr_count == LAST_INDEX) begin
+            if (wr_state == ST_META) begin
+              wr_state <= ST_NEXT;
+            end else if (wr_count == LAST_INDEX) begin
               wr_state <= ST_META;
             end
-          end
-        end
-        ST_META: begin
-          if (!beam_part) begin
-            wr_state <= ST_NEXT;
-          end else if (!beam_hold) begin
-            sol_wb_done[wr_beam] <= 1'b1;
-            wr_state <= ST_NEXT;
-          end
-        end
-        ST_NEXT: begin
-          wr_count <= 7'd0;
-          if (!wr_beam) begin
-            wr_beam  <= 1'b1;
-            wr_state <= ST_WRITE;
-          end else begin
-            wr_beam  <= 1'b0;
-            wr_state <= ST_IDLE;
           end
         end
         default: begin
@@ -223,16 +219,54 @@ module ayb_solver_write (
   end
 
   // BANK WRITE PORT
-  // The write is gated by the hold of its beam in the same cycle, so a beam is
-  // never written while the weight bank still references its shadow.
-  assign sol_wb_we = ((wr_state == ST_WRITE) || (wr_state == ST_META)) && beam_part && !beam_hold;
-  assign sol_wb_beam = wr_beam;
-  assign sol_wb_meta = (wr_state == ST_META);
-  assign sol_wb_addr = (wr_state == ST_META) ? 6'd0 : wr_count[5:0];
-  assign sol_wb_wdata = (wr_state == ST_META) ? {20'd0, beam_shift, scale_e} : stored_word;
-  assign sol_wb_ttd = cfg_ttd[64*wr_beam+:64];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_wb_we   <= 1'b0;
+      sol_wb_beam <= 1'b0;
+      sol_wb_meta <= 1'b0;
+      sol_wb_addr <= 6'd0;
+    end else if (wr_flush) begin
+      sol_wb_we <= 1'b0;
+    end else if (issue) begin
+      sol_wb_we   <= 1'b1;
+      sol_wb_beam <= wr_beam;
+      sol_wb_meta <= wr_state == ST_META;
+      sol_wb_addr <= (wr_state == ST_META) ? 6'd0 : wr_count[5:0];
+    end else if (!port_held) begin
+      sol_wb_we <= 1'b0;
+    end
+  end
 
-  assign wr_done = (wr_state == ST_IDLE) && !wr_start;
-  assign wr_writing = (wr_state == ST_WRITE) || (wr_state == ST_META) || (wr_state == ST_NEXT);
+  always @(posedge clk) begin
+    if (issue) begin
+      sol_wb_wdata <= (wr_state == ST_META) ? {20'd0, beam_shift, scale_e} : stored_word;
+      sol_wb_ttd   <= cfg_ttd[64*wr_beam+:64];
+    end
+  end
+
+  // The done pulse follows the cycle in which the bank takes the scale write.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sol_wb_done <= 2'b00;
+    end else begin
+      sol_wb_done <= {2{!wr_flush && port_taken && sol_wb_meta}} & (2'b01 << sol_wb_beam);
+    end
+  end
+
+  // PHASE REPORT
+  // Both flags follow the state one cycle late, which matches the port.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_done_q    <= 1'b1;
+      wr_writing_q <= 1'b0;
+    end else begin
+      wr_done_q <= wr_flush || ((wr_state == ST_IDLE) && !wr_start);
+      wr_writing_q <= !wr_flush &&
+          ((wr_state == ST_WRITE) || (wr_state == ST_META) || (wr_state == ST_NEXT));
+    end
+  end
+
+  assign wr_done = wr_done_q;
+  assign wr_writing = wr_writing_q;
 
 endmodule

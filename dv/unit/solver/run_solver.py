@@ -35,6 +35,8 @@ SOLVE_CYCLES = {3: 13231, 1: 13165, 2: 13167, 0: 13106}
 # Window-end pulse to cov_win_ready: the estimator's fixed figure, and this testbench's
 HANDOVER_ESTIMATOR = 140
 HANDOVER_TB = 128
+# Beam 0's slot starts in c + 13,101, and this testbench hands over earlier.
+WRITE_START = 13101 - (HANDOVER_ESTIMATOR - HANDOVER_TB)
 VERBOSE = False
 
 try:
@@ -159,6 +161,96 @@ def signed6(value):
     return value - 0x40 if value & 0x20 else value
 
 
+# BANK PORT
+# The write sequence as the port protocol states it: each beam's slot puts
+# weight 0 to 63 and then the scale on the port, a word stays there while the
+# hold of its beam is high and is taken in the first cycle with the hold low,
+# and the next slot starts two cycles after the scale is taken. A beam that
+# does not take part has a slot of two cycles.
+
+
+def port_schedule(adaptive, windows):
+    """Take cycle of every write, held cycles and first cycle of each word on the port."""
+    held = set()
+    for b, start, end in windows:
+        held.update((b, x) for x in range(start, end))
+    cycle = WRITE_START
+    takes = [[], []]
+    stalls = 0
+    first = {}
+    for b in range(2):
+        if not adaptive >> b & 1:
+            cycle += 2
+            continue
+        for word in range(N + 1):
+            first[b, word] = cycle
+            while (b, cycle) in held:
+                cycle += 1
+                stalls += 1
+            takes[b].append(cycle)
+            cycle += 1
+        cycle += 1
+    return takes, stalls, first
+
+
+def hold_windows(pattern, adaptive, rng):
+    """Hold windows (beam, first cycle, end cycle) of a named pattern.
+
+    sweep0 and sweep1 raise the hold of that beam in the first cycle of each of
+    its 65 words on the port, for one to three cycles, so the hold rises and
+    falls at every word. Around the change of beam, the hold of the other beam
+    rises during the scale write of beam 0 and falls on beam 1's first word, and
+    the hold of beam 1 rises two cycles before its first word. edges puts the
+    holds at the first word, the last weight, the scale and across the change of
+    beam only. random and random1 hold both beams, or beam 1, in a quarter of the
+    cycles of the write phase.
+    """
+    windows = []
+    if pattern is None:
+        return windows
+    if pattern.startswith("random"):
+        beams = (1,) if pattern == "random1" else (0, 1)
+        for b in beams:
+            for x in range(WRITE_START - 8, WRITE_START + 200):
+                if rng.random() < 0.25:
+                    windows.append((b, x, x + 1))
+        return windows
+
+    def at(b, word, offset, length, other=None):
+        # the window starts offset cycles from the first cycle of the word on
+        # the port, with the windows so far in place
+        first = port_schedule(adaptive, windows)[2]
+        if (b, word) in first:
+            start = first[b, word] + offset
+            windows.append((b if other is None else other, start, start + length))
+
+    if pattern in ("sweep0", "sweep1"):
+        b = int(pattern[-1])
+        if b == 1:
+            at(0, N, 0, 2)
+            at(1, 0, -2, 3)
+        for word in range(1 if b == 1 else 0, N + 1):
+            at(b, word, 0, 1 + word % 3)
+        if b == 0:
+            first = port_schedule(adaptive, windows)[2]
+            if (0, N) in first and (1, 0) in first:
+                windows.append((1, first[0, N], first[1, 0] + 1))
+        else:
+            at(1, 10, 0, 12, other=0)
+    elif pattern == "edges":
+        at(0, 0, -4, 6)
+        at(0, 1, 0, 1)
+        at(0, N - 1, 0, 1)
+        at(0, N, 0, 3)
+        at(1, 0, -3, 4)
+        at(1, N - 1, 0, 2)
+        at(1, N, 0, 1)
+        at(1, N, 0, 3, other=0)
+    else:
+        raise ValueError(f"unknown hold pattern {pattern}")
+    return windows
+
+
 def config_lines(beam, b):
     return [f"write {a:04x} {d & 0xFFFFFFFF:08x}" for a, d in beam.writes(b)]
 
@@ -166,26 +258,30 @@ def config_lines(beam, b):
 class CaseList:
     """Cases of one simulation and the script that runs them in order."""
 
-    def __init__(self, beams):
+    def __init__(self, beams, seed=0):
         self.beams = list(beams)
         self.cases = []
         self.script = []
+        # holds draw from their own source, so that they leave the cases' data alone
+        self.hold_rng = np.random.default_rng(seed + 1000)
         for b in range(2):
             self.script.extend(config_lines(self.beams[b], b))
 
-    def add(self, name, matrix, loading, adaptive, hold=0, abort=0, reconfigure=(), reset=0,
+    def add(self, name, matrix, loading, adaptive, hold=None, abort=0, reconfigure=(), reset=0,
             expect=None):
         for b, beam in reconfigure:
             self.beams[b] = beam
             self.script.extend(config_lines(beam, b))
         r_re, r_im = matrix
         index = len(self.cases)
+        windows = hold_windows(hold, adaptive, self.hold_rng)
         self.cases.append(dict(name=name, r_re=r_re, r_im=r_im, loading=loading,
                                adaptive=adaptive, beams=list(self.beams), abort=abort or reset,
-                               hold=hold, expect=expect))
+                               hold=hold, windows=windows, expect=expect))
         self.script.append(f"adaptive {adaptive}")
         self.script.append(f"loading {loading:08x}")
-        self.script.append(f"hold {hold}")
+        self.script.append(" ".join([f"hold {len(windows)}"] +
+                                    [f"{b} {start} {end}" for b, start, end in windows]))
         if reset:
             # the configuration store is reset too, so the host writes it again
             self.script.append(f"reset {index} {reset}")
@@ -201,7 +297,7 @@ def build_cases(rng):
     """Scenarios and the script that runs them."""
     plan = CaseList([Beam(rng, 1, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))])
 
-    def scenario(name, sources, noise, loading, adaptive, dead=(), hold=0, abort=0,
+    def scenario(name, sources, noise, loading, adaptive, dead=(), hold=None, abort=0,
                  reconfigure=None, reset=0, expect=None):
         if reconfigure is not None:
             b, beam = reconfigure
@@ -214,8 +310,8 @@ def build_cases(rng):
     interferers = [(1000.0 * 1000, 0.9, -0.2, 6), (1000.0 * 1000, -1.0, 0.4, 6)]
     signal = [(100.0, 0.3, 0.1, 4)]
     scenario("two interferers, K 1 and 4", signal + interferers, 1000.0, 1 << 20, 3)
-    scenario("three interferers, hold on beam 1", signal + interferers + [(1e6, 0.2, -0.6, 6)],
-             1000.0, 1 << 18, 3, hold=1)
+    scenario("three interferers, random holds on both beams",
+             signal + interferers + [(1e6, 0.2, -0.6, 6)], 1000.0, 1 << 18, 3, hold="random")
     scenario("K 2 on beam 1 after K 4", interferers, 1000.0, 1 << 20, 3,
              reconfigure=(1, Beam(rng, 2, 14, (-0.4, 0.2))))
     scenario("K 3 on beam 0, zero loading", interferers, 2000.0, 0, 3,
@@ -241,6 +337,12 @@ def build_cases(rng):
     scenario("first solve after the reset", interferers, 1000.0, 1 << 20, 3)
     scenario("no beam adaptive", interferers, 1000.0, 1 << 20, 0)
     scenario("beam 0 manual", interferers, 1000.0, 1 << 20, 2)
+    scenario("hold at every word of beam 0", signal + interferers, 1000.0, 1 << 20, 3,
+             hold="sweep0")
+    scenario("hold at every word of beam 1", signal + interferers, 1000.0, 1 << 20, 3,
+             hold="sweep1")
+    scenario("holds at the first and last words, beam 1 alone", interferers, 1000.0, 1 << 20, 2,
+             hold="edges")
     return plan.cases, plan.script
 
 
@@ -304,7 +406,7 @@ def single_entries(beam, entries):
 
 
 def build_corner_cases(rng):
-    plan = CaseList([Beam(rng, 4, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))])
+    plan = CaseList([Beam(rng, 4, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))], seed=1)
     interferers = [(1000.0 * 1000, 0.9, -0.2, 6), (1000.0 * 1000, -1.0, 0.4, 6)]
     signal = [(100.0, 0.3, 0.1, 4)]
     both = signal + interferers
@@ -327,7 +429,7 @@ def build_corner_cases(rng):
     plan.add("dead tap 0, zero loading", dead_taps(rng, interferers, 1000.0, [0]), 0, 3,
              expect=shared(0))
     plan.add("dead tap 63, zero loading", dead_taps(rng, interferers, 1000.0, [63]), 0, 3,
-             hold=1, expect=shared(63))
+             hold="edges", expect=shared(63))
     plan.add("K 4 on both beams after the fault at 63",
              covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
              reconfigure=[(0, Beam(rng, 4, 15, (0.3, 0.1))), (1, Beam(rng, 4, 15, (-0.4, 0.2)))],
@@ -352,7 +454,7 @@ def build_corner_cases(rng):
                           (1, restrict(Beam(rng, 2, 15, (-0.4, 0.2)), range(32, N)))],
              expect=dict(pivot=None, causes=(3, 0)))
     plan.add("non-finite back substitution in beam 1 only",
-             growth_matrix(rng, interferers, 1000.0), 0, 3, hold=1,
+             growth_matrix(rng, interferers, 1000.0), 0, 3, hold="random1",
              reconfigure=[(0, restrict(Beam(rng, 3, 15, (0.3, 0.1)), range(32, N))),
                           (1, single_entries(Beam(rng, 2, 15, (-0.4, 0.2)),
                                              [(31, (16384, 0)), (30, (0, 12000))]))],
@@ -400,12 +502,14 @@ def build_corner_cases(rng):
     plan.add("beam 1 alone after it", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 2,
              reconfigure=[(1, Beam(rng, 4, 15, (-0.4, 0.2)))], expect=good())
     plan.add("non-finite back substitution in beam 1, beam 1 alone",
-             growth_matrix(rng, interferers, 1000.0), 0, 2, hold=1,
+             growth_matrix(rng, interferers, 1000.0), 0, 2, hold="sweep1",
              reconfigure=[(1, single_entries(Beam(rng, 1, 15, (-0.4, 0.2)),
                                              [(31, (0, 16384))]))],
              expect=dict(pivot=None, causes=(0, 3)))
     plan.add("beam 0 alone after it", covariance(*snapshots(rng, interferers, 1000.0)),
              1 << 20, 1, reconfigure=[(0, Beam(rng, 3, 15, (0.3, 0.1)))], expect=good())
+    plan.add("hold at every word of beam 0, beam 0 alone", covariance(*snapshots(rng, both, 1000.0)),
+             1 << 20, 1, hold="sweep0", expect=good())
     return plan.cases, plan.script
 
 
@@ -464,12 +568,19 @@ def check(cases, solves, aborts, tb_errors):
         out = solves[index]
         verdict(name + " cycles", 0 < out["cycles"] <= CYCLE_TARGET,
                 f"SOLVE_CYCLES {out['cycles']} over {CYCLE_TARGET}")
-        # the testbench hands the sums over earlier than the estimator does
+        # the testbench hands the sums over earlier than the estimator does, and
+        # every cycle in which a write is held moves the last write
+        takes, stalls, _ = port_schedule(case["adaptive"], case["windows"])
         expected_cycles = SOLVE_CYCLES[case["adaptive"]] - (HANDOVER_ESTIMATOR - HANDOVER_TB) + \
-            out["held"]
+            stalls
         verdict(name + " SOLVE_CYCLES", out["cycles"] == expected_cycles,
                 f"SOLVE_CYCLES {out['cycles']}, expected {expected_cycles} "
-                f"({out['held']} held cycles)")
+                f"({stalls} held cycles)")
+        last_take = max((t[-1] for t in takes if t), default=None)
+        verdict(name + " last write", last_take is None or last_take == expected_cycles,
+                f"port schedule ends in {last_take}, SOLVE_CYCLES {expected_cycles}")
+        verdict(name + " held cycles", out["held"] == stalls,
+                f"{out['held']} cycles with a held write on the port, expected {stalls}")
         cycles_seen.add((case["adaptive"], out["held"], out["cycles"]))
         r = case["r_re"] + 1j * case["r_im"]
         rho = case["loading"] / 2.0**24

@@ -121,48 +121,86 @@ module tb_solver;
   assign cov_rd_data  = cov_rd_valid ? cov_mem[cov_base+cov_row_pipe[COV_LAT-1]] : '0;
 
   // BANK SINK
+  // A write is taken in a cycle in which it is on the port with the hold of its
+  // beam low, as in the weight bank, and the abort cycle drops it. The sink
+  // checks that every beam is written in order, weight 0 to 63 and then the
+  // scale, and that the done pulse follows the cycle of the scale write.
+  localparam int MAX_HOLDS = 1024;
+
   logic [31:0] bank_w[2][64];
   logic [31:0] bank_scale[2];
   logic [63:0] bank_ttd[2];
   int bank_writes[2];
   int done_count[2];
-  int hold_mode = 0;
-  int held_count = 0;  // cycles in which a due bank write was held
+  int held_count = 0;  // cycles with a write on the port and its beam held
   int errors = 0;
+  logic [1:0] meta_taken = '0;
+
+  int hold_count = 0;
+  int hold_beam[MAX_HOLDS];
+  int hold_start[MAX_HOLDS];
+  int hold_end[MAX_HOLDS];
+
+  wire port_taken = rst_n && sol_wb_we && !wb_sol_hold[sol_wb_beam] && !reg_abort;
 
   always @(posedge clk) begin
-    if (sol_wb_we) begin
-      if (wb_sol_hold[sol_wb_beam]) begin
-        $display("ERROR: bank write to held beam %0d", sol_wb_beam);
-        errors++;
-      end
+    meta_taken <= '0;
+    if (port_taken) begin
       if (sol_wb_meta) begin
+        if (bank_writes[sol_wb_beam] != 64) begin
+          $display("ERROR: scale of beam %0d written after %0d words at %0t", sol_wb_beam,
+                   bank_writes[sol_wb_beam], $time);
+          errors++;
+        end
         bank_scale[sol_wb_beam] <= sol_wb_wdata;
         bank_ttd[sol_wb_beam]   <= sol_wb_ttd;
+        meta_taken[sol_wb_beam] <= 1'b1;
       end else begin
+        if (int'(sol_wb_addr) != bank_writes[sol_wb_beam]) begin
+          $display("ERROR: weight %0d of beam %0d written as word %0d at %0t", sol_wb_addr,
+                   sol_wb_beam, bank_writes[sol_wb_beam], $time);
+          errors++;
+        end
         bank_w[sol_wb_beam][sol_wb_addr] <= sol_wb_wdata;
       end
       bank_writes[sol_wb_beam] <= bank_writes[sol_wb_beam] + 1;
     end
+    if (rst_n && sol_wb_we && wb_sol_hold[sol_wb_beam]) held_count <= held_count + 1;
+    if (rst_n && sol_wb_done != meta_taken) begin
+      $display("ERROR: done pulses %b after scale writes %b at %0t", sol_wb_done, meta_taken,
+               $time);
+      errors++;
+    end
     for (int b = 0; b < 2; b++) begin
       if (sol_wb_done[b]) done_count[b] <= done_count[b] + 1;
     end
-    if (dut.u_write.beam_part && dut.u_write.beam_hold &&
-        (dut.u_write.wr_state == 3'd3 || dut.u_write.wr_state == 3'd4))
-      held_count <= held_count + 1;
-    // hold beam 1 in bursts to check the stall
-    if (hold_mode != 0) wb_sol_hold[1] <= ($urandom_range(0, 3) == 0);
-    else wb_sol_hold <= '0;
+  end
+
+  // HOLD STIMULUS
+  // The hold of a beam is high in the cycles of its windows, counted like
+  // SOLVE_CYCLES from the window-end beat.
+  int since_end = -1;
+  int since_next;
+
+  always @(posedge clk) begin
+    since_next = cov_win_end_s2 ? 3 : (since_end >= 0 ? since_end + 1 : -1);
+    since_end <= since_next;
+    for (int b = 0; b < 2; b++) begin
+      logic held;
+      held = 1'b0;
+      for (int k = 0; k < hold_count; k++) begin
+        if (hold_beam[k] == b && since_next >= hold_start[k] && since_next < hold_end[k])
+          held = 1'b1;
+      end
+      wb_sol_hold[b] <= held;
+    end
   end
 
   // PHASE TIMES
   // Clock of every phase change after the window end, for the schedule table.
-  int since_end = -1;
   logic [3:0] last_phase = '0;
 
   always @(posedge clk) begin
-    if (cov_win_end_s2) since_end <= 3;
-    else if (since_end >= 0) since_end <= since_end + 1;
     last_phase <= dut.u_ctrl.ctl_state;
     if (dut.u_ctrl.ctl_state != last_phase && since_end >= 0 && out_fd != 0)
       $fdisplay(out_fd, "phase %0d %0d", dut.u_ctrl.ctl_state, since_end);
@@ -347,7 +385,11 @@ module tb_solver;
         end
         "hold": begin
           code = $fscanf(fd, "%d", arg0);
-          hold_mode = arg0;
+          if (arg0 > MAX_HOLDS) $fatal(1, "%0d hold windows, at most %0d", arg0, MAX_HOLDS);
+          for (int k = 0; k < arg0; k++) begin
+            code = $fscanf(fd, "%d %d %d", hold_beam[k], hold_start[k], hold_end[k]);
+          end
+          hold_count = arg0;
         end
         "wait": begin
           code = $fscanf(fd, "%d", arg0);
