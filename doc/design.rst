@@ -121,9 +121,11 @@ Timing of the internal signals:
 * ``cov_win_late_evt`` pulses with the ``cov_win_start`` of a deferred window.
 * ``sol_wb_we`` writes weight ``sol_wb_addr`` of beam ``sol_wb_beam``'s shadow, or
   with ``sol_wb_meta`` the scale ({SH, E} in ``sol_wb_wdata[11:0]``) and the TTD
-  (``sol_wb_ttd``). The solver never writes while ``wb_sol_hold`` of that beam is
-  high. ``sol_wb_done[b]`` pulses in the cycle after the last write of beam b's
-  result, and a beat in s1 in that cycle can already swap to it. The weight
+  (``sol_wb_ttd``). Every signal of the port comes from a flop of the solver's
+  write unit. A write is taken in a cycle in which it is on the port and
+  ``wb_sol_hold`` of its beam is low. A held write stays on the port unchanged
+  until it is taken. ``sol_wb_done[b]`` pulses in the cycle after the bank takes
+  the last write of beam b's result, and a beat in s1 in that cycle can already swap to it. The weight
   bank takes writes and done pulses for a beam only while it is adaptive and has an
   automatic swap pending from the last window end.
 * ``wb_swap_evt`` and ``wb_late_evt`` pulse in cycle c + 2 for a swap beat on the
@@ -135,7 +137,9 @@ Timing of the internal signals:
 * ``reg_beam_adaptive[b]`` falls in the cycle after a write that clears ADAPTIVE
   of beam b is taken. The solver and the weight bank stop that beam's writes
   from the same registered bit, so an engine write in the cycle of the clear is
-  still made. No path runs from the APB decode to a bank write enable.
+  still made. The write on the port in the next cycle was loaded before the
+  clear was seen, and the bank drops it. No path runs from the APB decode to a
+  bank write enable.
 * The register file takes no access in the first cycle out of reset. A flop
   that reset clears opens the port in the second cycle, so the synchronized
   reset drives reset pins only.

@@ -375,7 +375,23 @@ clocks after the window-end pulse:
 
 The bank receives the 64 weights and then the scale of beam 0, then those of beam
 1. A beam that does not take part is passed over in two clocks, and a write waits
-while the weight bank holds that beam. In the unit testbench SOLVE_CYCLES is
+while the weight bank holds that beam.
+
+The write unit's port to the bank is registered. Every signal of the port,
+``wr_done`` and ``wr_writing`` come from flops of the write unit, and
+``wb_sol_hold`` drives only flop enables and the write sequence, so no path runs
+from the hold to ``sol_wb_we`` within a cycle. The bank takes a write in a
+cycle in which it is on the port and the hold of its beam is low. A held write
+stays on the port unchanged and the whole sequence stalls until the hold
+falls, so no write is lost or made twice. To keep the port cycles of the
+interface specification, the sequence loads each word into the port register
+one cycle before its port cycle, and the last conversion drain (beam 1's) ends
+one cycle earlier. A beam that leaves with its next word already on the port
+has that word dropped by the bank, and the sequence goes to the next beam in
+the following cycle, so its slot still ends two cycles after the clear. A beam
+that no longer takes part when its first word is due keeps the two-cycle slot.
+
+In the unit testbench SOLVE_CYCLES is
 therefore 13,219 when both beams take part, 66 less with beam 0 alone, 64 less
 with beam 1 alone and 125 less with none, plus one for every held cycle. It does
 not depend on the data or on a fault.
@@ -470,13 +486,25 @@ double-precision LCMV solution (``scipy.linalg.cho_factor`` and ``cho_solve``).
    * - SOLVE_CYCLES
      - the specified value of the beams taking part, less the 12 clocks by which
        the testbench hands over earlier, plus the held cycles
+   * - bank writes
+     - 65 per beam taking part, in order, none to another beam, one done pulse
+       in the cycle after the scale write
 
 The cases are: K = 1 and 4, K = 2, 3 and 1 after K = 4, two and three interferers,
 zero loading, a full-scale interferer, a dead element with zero loading (shared
 fault at pivot 20), either beam manual, no adaptive beam, a shift out of range, an abort in the
 factorization and a reset in the back substitution, each followed by a clean
-solve, and random holds on beam 1. The bound checker asserts that no write reaches
-a held beam, that rows are read only while the window is ready, that a RAM bank
+solve, and holds of the bank. The holds are random on both beams in one solve,
+and in two more they rise and fall at every word of one beam, 0 to 63 and the
+scale, with the other beam's hold rising at beam 0's scale and falling on beam
+1's first word. A last solve of beam 1 alone holds its first word from before it
+reaches the port, its last weight and its scale. The testbench's bank takes a
+write only with the hold of its beam low, checks that each beam is written in
+order and that the done pulse follows its scale write, and the Python side
+predicts every held cycle and SOLVE_CYCLES from the port protocol. The bound
+checker asserts that a held write stays on the port unchanged, that each beam
+takes weight 0 to 63 in order and then its scale, 65 writes in all unless it
+leaves or an abort comes, that rows are read only while the window is ready, that a RAM bank
 has one writer per cycle and is never read at the word being written, that an
 abort stops writes at once, and that every result reaches the column-buffer entry
 of the lane that produced it. The results of ``make test-solver`` are in

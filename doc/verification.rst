@@ -913,7 +913,10 @@ or in one beam's own solve, with clean solves after them.
 Every solve is checked against the bit-accurate model (status word, 64 weights
 and exponent of each beam, fallback to the committed quiescent set), and
 SOLVE_CYCLES against the specified value less the 12 clocks by which the
-testbench hands over earlier, plus the held cycles. A beam that solves is also
+testbench hands over earlier, plus the held cycles that the testbench's model
+of the bank port predicts for its holds. Its bank takes a write only while the
+hold of the beam is low, and every beam taking part must take exactly 65 writes
+in order and one done pulse in the cycle after its scale. A beam that solves is also
 checked against SciPy and its constraints. Each corner case checks that the
 model still gives the pivot index and causes that the case was built for.
 
@@ -942,7 +945,7 @@ built in three ways:
    * - dead tap 0
      - zero loading
      - shared fault, pivot 0
-   * - dead tap 63, random holds on beam 1
+   * - dead tap 63, holds at the first words, the last weights and the scales
      - zero loading
      - shared fault, pivot 63
    * - K 4 on both beams after the fault at 63
@@ -997,8 +1000,11 @@ built in three ways:
      - window covariance for the second
      - cause 3 on beam 0, then a clean solve of beam 1
    * - growth block with beam 1 alone (K = 1 on row 31), then beam 0 alone
-     - random holds on beam 1 in the first
+     - holds at every word of beam 1 in the first
      - cause 3 on beam 1, then a clean solve of beam 0
+   * - beam 0 alone with holds at every word
+     - LOADING 2^20
+     - clean solve, 65 writes taken
 
 The float operators have their own testbench (``make test-fp``), described in
 *Weight solver arithmetic*, section Verification.
