@@ -234,7 +234,12 @@ Weaknesses
 * The engine hold during a beam's writes is reached only by forcing it from the
   testbench (``adapt_hold_sweep``), with both beams taking part and on seed 1.
   A held write phase cut by an abort or a clear of ADAPTIVE is not modelled,
-  and the adaptive checker fails such a run instead of checking it.
+  and the adaptive checker fails such a run instead of checking it. The force
+  acts on the net that the solver sees, not on the weight bank's own write
+  gate, which changed the held word in the forced cycle. That the bank never
+  writes a referenced bank is checked by ``a_no_write_referenced`` and proved
+  with the weight bank's properties, but no top-level run raises the bank's own
+  hold during an engine write.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a

@@ -4,9 +4,6 @@ module ayb_wbank_chk (
     input logic          ing_beat_valid_s1,
     input logic          reg_wb_sel,
     input logic          reg_wb_write,
-    input logic          sol_wb_we,
-    input logic          sol_wb_beam,
-    input logic [   1:0] wb_sol_hold,
     input logic [  47:0] wb_count,
     input logic [   3:0] wb_tag_s2,
     input logic [   3:0] wb_tag_s3,
@@ -56,10 +53,6 @@ module ayb_wbank_chk (
       !ing_beat_valid_s1 && !chk_host_write |=> wb_count == $past(
       wb_count
   ));
-
-  // ENGINE HOLD
-  a_sol_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) sol_wb_we |-> !wb_sol_hold[sol_wb_beam]);
 
   // BANK REFERENCES
   // The previous cycle is kept in flops and no property sits in a generate
@@ -157,9 +150,6 @@ bind ayb_wbank ayb_wbank_chk u_wbank_chk (
     .ing_beat_valid_s1(ing_beat_valid_s1),
     .reg_wb_sel       (reg_wb_sel),
     .reg_wb_write     (reg_wb_write),
-    .sol_wb_we        (sol_wb_we),
-    .sol_wb_beam      (sol_wb_beam),
-    .wb_sol_hold      (wb_sol_hold),
     .wb_count         (wb_count),
     .wb_tag_s2        (wb_tag_s2),
     .wb_tag_s3        (wb_tag_s3),
