@@ -236,7 +236,7 @@ checkers. The mirror checkers are the concurrent forms of the formal properties
    * - ``ayb_wbank_chk``, ``ayb_wbank_mirror_chk``
      - ``ayb_wbank``
      - sample counter, swaps as scheduled, the live bank never written, shadow
-       ownership, ``tuser`` bank bits, the solver hold
+       ownership, ``tuser`` bank bits
    * - ``ayb_cfg_store_mirror_chk``
      - ``ayb_cfg_store``
      - pending and committed sets stable, commit copies, no read during the
@@ -859,8 +859,9 @@ a beam that takes part is written, because such a beam is swapped only before
 its window-end beat or after its own last write. ``adapt_hold_sweep`` therefore
 forces the hold net between the weight bank and the solver from the testbench.
 A hold of beam b in a cycle with a write of beam b on the port keeps the whole
-write phase back by one cycle, and the checker moves the later writes, the
-solve end, SOLVE_CYCLES, the status cycles and the automatic swap with it. A
+write phase back by one cycle (*Weight solver*, section Schedule), and the
+checker moves the later writes, the solve end, SOLVE_CYCLES, the status cycles
+and the automatic swap with it. A
 held write phase cut by an abort or a clear of ADAPTIVE is not modelled and
 fails the check.
 
@@ -1417,11 +1418,13 @@ Further limits:
   ``adapt_leave_fault``), the exact-cycle streaming model, the closed rules of
   the adaptive checker and the bound of 511 wait states. The 63 streaming runs
   were made with the exact-cycle model but before that bound.
-* The adaptive checker ran on seed 1 of every adaptive test before it took the
-  forced engine hold. With the hold rule it has run on ``adapt_hold_sweep``,
-  ``adapt_time`` and ``adapt_meet_done_both``, and on the logs of the last two
-  it prints the same report as before. The 24 runs on seed 2 last passed in the
-  CI run, with the checker of that time.
+* The adaptive checker with the forced hold rule passed seed 1 of every
+  adaptive test on the RTL before the registered bank port of the write unit,
+  and printed the same report as the checker before it on the 52 logs without
+  a forced hold. On the RTL with the registered port it has run on
+  ``adapt_hold_sweep``, ``adapt_time``, ``adapt_meet_done_both`` and
+  ``adapt_clear_both``. The 24 runs on seed 2 last passed in the CI run, with
+  the checker of that time.
 * The adaptive checker holds an accepted shadow write only within a bound
   (``WAITS_MAX`` of the streaming model), because it does not model the shadow
   holds. Every other access class it holds to the exact cycle.
