@@ -135,7 +135,7 @@ which any assertion failed, and as ``undecided`` when its simulation ends within
 that cycle. ``make mutants-checkers`` runs the checker faults of
 ``dv/mutants/checker_faults.tsv`` this way, with a limit of 500 (see
 *Verification plan*, section Column buffer schedule checks). Those rows are not
-part of the 30.
+part of the mutant table.
 
 Equivalent rows
 ---------------
@@ -213,6 +213,14 @@ This revision's ``.ci/run``, in a clean clone with the present tests and
 checkers, gave the same result: 28 of 30 rows killed, M21 and M24 proved
 equivalent, none left unexplained.
 
+The solver's write unit has since registered its port to the weight bank, and
+the hold no longer gates the state machine's writes. The line of M02 (that gate
+in the scale write) is gone with it, so M02 has left the table, which now holds
+29 rows, 14 of them control. M28 moved with the write unit's declarations, and
+its line number follows. A run of ``python3 scripts/mutants.py run M02 M28`` on
+that revision reported M02 as line-gone and killed M28 with ``make test-solver``
+in 88 s, with the baseline passing.
+
 The result column below quotes the first failure of the run in which each row
 was first killed. M03, M07 and M20 now stop first on the assertions named above.
 
@@ -231,7 +239,7 @@ was first killed. M03, M07 and M20 now stop first on the assertions named above.
      - control
      - drop inversion
      - ``make test-solver``
-     - killed: ERROR: solve of case 0 did not finish
+     - killed in the earlier runs; left the table when its line was removed
    * - M03
      - solver
      - control

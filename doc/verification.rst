@@ -1097,6 +1097,49 @@ test-solver`` and in every top-level test. Each has a deliberate checker fault
 The last three groups are the lane model and the assumptions of the schedule
 proof (see *Formal verification*).
 
+Bank port checks
+~~~~~~~~~~~~~~~~
+
+The solver's port to the weight bank is registered, and a write waits on the
+port while the bank holds its beam. The solver checker holds the port to these
+rules in ``make test-solver`` and in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 46 10
+
+   * - property
+     - checker
+     - rule
+     - row
+   * - ``a_held_write_stays``, ``a_held_port_stable``
+     - solver
+     - a write held by the bank stays on the port, with beam, address, data and
+       TTD unchanged, until a cycle with the hold low
+     - A23, A24
+   * - ``a_weight_in_order``, ``a_scale_after_weights``
+     - solver
+     - a beam's taken writes are weight 0 to 63 in order and then its scale
+     - A25, A26
+   * - ``a_done_after_scale``, ``a_scale_gives_done``
+     - solver
+     - a done pulse comes exactly in the cycle after the bank takes a scale
+       write, for that beam
+     - A27, A28
+   * - ``a_no_write_after_leave``
+     - solver
+     - a beam writes nothing after a cycle in which it has left with a write on
+       the port
+     - none
+   * - ``a_beam0_writes_at_end``, ``a_beam1_writes_at_end``
+     - solver
+     - at the end of a write phase without an abort, a beam that still takes
+       part has taken 65 writes, and one that did not take part none
+     - none
+
+The last two groups need a beam to leave during the write phase, which only
+the top-level tests do, so they have no fault row.
+
 The faults are kept in ``dv/mutants/checker_faults.tsv`` in the format of the
 mutant table, never in the product. ``make mutants-checkers`` runs them outside
 CI with the mutant runner (see *Mutation test*). It runs ``make test-solver`` on
@@ -1245,7 +1288,10 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - ``make test-solver``
    * - checker faults
      - all 22 rows fire their assertion in the first failing cycle. The
-       baseline passed with 193 and 280 checks, and a row took 41 to 130 s
+       baseline passed with 193 and 280 checks, and a row took 41 to 130 s.
+       The six bank port rows (A23 to A28), added later, were run alone with
+       the runner's ``--table`` and ``--error-limit 500`` options, and each
+       fires its assertion in the first failing cycle (90 to 260 s a row)
      - ``make mutants-checkers``
    * - formal properties
      - all five groups proved
