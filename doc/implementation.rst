@@ -93,10 +93,10 @@ placement; slack of data pins):
      - 82,594
      - +1,051
    * - solver
-     - 1,201,010
-     - 110,977
+     - 1,202,594
+     - 111,084
      - 20
-     - 155,890
+     - 156,147
      - +1,064
    * - register file
      - 5,473
@@ -111,15 +111,73 @@ placement; slack of data pins):
      - 1
      - +2,589
    * - whole block
-     - 7,021,737
-     - 289,457
+     - 7,023,321
+     - 289,564
      - 33
-     - 829,771
+     - 830,028
      - +631
 
 The worst path runs from the APB address (``paddr``) through the register file's
 decode into a weight-bank word of the host's shadow write. The timing run
 peaks at about 6.5 GB in OpenSTA.
+
+The block has no path from an input port to an output port without a register.
+A unit can have one, because its ports face flops of the neighbouring units, but
+such a path shares the clock period with the logic on both sides of it. ``make
+synth SYNTH_TOP=<unit>`` lists every output port of the unit that one of its
+input ports reaches without a register, and gives the slack of the worst path
+into that port under the SDC's port delays (917 ps on each side, slow corner,
+before placement). The ingest, pre-steering, combiner and covariance estimator
+have none, and neither has the solver's write unit (``make synth
+SYNTH_TOP=ayb_solver_write``). The others:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 34 16
+
+   * - unit
+     - input port
+     - output port
+     - slack (ps)
+   * - weight bank
+     - ``reg_wb_addr``
+     - ``wb_reg_err``
+     - +590
+   * - weight bank
+     - ``reg_wb_addr``
+     - ``wb_reg_ready``
+     - +637
+   * - solver
+     - ``reg_sol_addr``
+     - ``sol_reg_ready``
+     - +504
+   * - solver
+     - ``reg_sol_addr``
+     - ``sol_reg_err``
+     - +518
+   * - solver
+     - ``reg_beam_adaptive``
+     - ``sol_busy``
+     - +654
+   * - register file
+     - ``paddr``
+     - ``reg_wb_sel``
+     - +642
+   * - register file
+     - ``paddr``
+     - ``reg_sol_sel``
+     - +710
+   * - register file
+     - ``paddr``, ``pwdata``, ``pstrb``, ``pwrite``
+     - each bit of ``reg_wb_addr``, ``reg_sol_addr``, ``reg_wb_wdata``,
+       ``reg_sol_wdata``, ``reg_wb_strb``, ``reg_sol_strb``, ``reg_wb_write``
+       and ``reg_sol_write`` (104 ports)
+     - +873
+
+The register file passes each APB request to the weight bank and the solver
+without a register, and the ready and error answers of both come back through
+their own decode to flops of the register file. The block's worst path above
+starts on the same request path.
 
 Place and route
 ---------------
@@ -464,11 +522,15 @@ the present configuration and SDC. The notes mark rows that are not:
   to be made.
 - (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
-- (f) Laid out at 2% utilization, where the 308 um die held every pin. Its path
-  from ``buf_t1`` to ``sol_wb_wdata`` has no register, so the port delays leave it
-  894 ps and it needs 983 ps. The second attempt, with the present setting (15%,
-  pins on every track of M4, M5 and M7), was running when this revision's
-  results were taken.
+- (f) Laid out at 2% utilization, where the 308 um die held every pin, before
+  the bank port was registered. Its path from ``buf_t1`` to ``sol_wb_wdata`` then
+  had no register, so the port delays left it 894 ps and it needed 983 ps. The
+  second attempt, with the present setting (15%, pins on every track of M4, M5
+  and M7), was also of the unregistered port and was running when this
+  revision's results were taken. With the registered port, ``make synth
+  SYNTH_TOP=ayb_solver_write`` maps the unit to 17,024 cells (451 flops) with
+  +1,441 ps of setup slack at the slow corner before placement, and no output
+  port is reached from an input port without a register.
 
 Cells of a part laid out from blocks count its own logic only. The pending rows
 (not run) are the next layouts to run, and ``doc/known_issues.rst`` gives each

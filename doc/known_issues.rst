@@ -89,7 +89,7 @@ Missed or unmeasured targets
        The write unit (17,855 cells, 8,591 ports) missed its first attempt: at
        2% utilization its 308 um die held every pin, global routing finished
        with no overflow, +25 ps of hold and one setup violation of -88 ps on an
-       unregistered port-to-port path (see the weaknesses), and detailed routing
+       unregistered port-to-port path, and detailed routing
        was killed by the out-of-memory killer at 15.2 GB. Its second attempt, at
        15% with pins on every track of M4, M5 and M7 (114 um die), was running
        when this revision's results were taken.
@@ -161,12 +161,6 @@ Weaknesses
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
   alone does not show the insertion delay that the block's own tree will have.
-* The write unit drives ``sol_wb_wdata``, ``sol_wb_we``, ``sol_wb_ttd`` and
-  ``wr_done`` from its input ports without a register. The block's synthesis
-  meets timing on these paths, but laid out alone the unit gets only what the
-  two port delays leave (894 ps), and its layout showed -88 ps after global
-  routing on the path from ``buf_t1`` through the word select to
-  ``sol_wb_wdata``. A register there would move the specified SOLVE_CYCLES.
 * A parent of the float blocks needs many hold buffers: 1,838 for the
   multiply-subtract's 461 cells and 7,212 for the pivot's 2,795. Flops placed
   among the macros see clock skew, and the clock reaches the macros, with their

@@ -217,6 +217,13 @@ foreach port [all_inputs] {
     lappend io_inputs $port
   }
 }
+# The slack of each such path under the SDC's port delays is taken before the
+# search below changes them.
+set io_slack [dict create]
+foreach path [find_timing_paths -from $io_inputs -to [all_outputs] -path_delay max \
+  -group_path_count 100000 -endpoint_path_count 1] {
+  dict set io_slack [get_full_name [get_property $path endpoint]] [get_property $path slack]
+}
 foreach port $io_inputs {
   unset_path_exceptions -from $port
   set_input_delay -clock [lindex [all_clocks] 0] 0 $port
@@ -226,8 +233,13 @@ set through_paths [find_timing_paths -from $io_inputs -to [all_outputs] -unconst
 puts "\n== INPUT TO OUTPUT PATHS"
 puts "[llength $through_paths] output ports reached from an input port without a register"
 foreach path $through_paths {
-  puts "  [get_full_name [get_property $path startpoint]] -> [get_full_name [get_property \
-    $path endpoint]]"
+  set end_name [get_full_name [get_property $path endpoint]]
+  if { [dict exists $io_slack $end_name] } {
+    set shown "slack [format %.0f [dict get $io_slack $end_name]] ps"
+  } else {
+    set shown "no constrained path"
+  }
+  puts "  [get_full_name [get_property $path startpoint]] -> $end_name, $shown"
 }
 lappend lines "input to output paths: [llength $through_paths] output ports"
 
