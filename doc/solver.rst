@@ -497,9 +497,13 @@ factorization and a reset in the back substitution, each followed by a clean
 solve, and holds of the bank. The holds are random on both beams in one solve,
 and in two more they rise and fall at every word of one beam, 0 to 63 and the
 scale, with the other beam's hold rising at beam 0's scale and falling on beam
-1's first word. A last solve of beam 1 alone holds its first word from before it
-reaches the port, its last weight and its scale. The testbench's bank takes a
-write only with the hold of its beam low, checks that each beam is written in
+1's first word. Another solve of beam 1 alone holds its first word from before it
+reaches the port, its last weight and its scale. In four more solves a beam is
+made manual during its writes (beam 0 at its weight 19, as in the example of the
+interface specification, and at its last weight, beam 1 at its first weight and
+at its weight 40), and the words kept, the untouched rest of the shadow and
+SOLVE_CYCLES are checked against the leave rules. The testbench's bank takes a
+write only while its beam is adaptive and its hold is low, checks that each beam is written in
 order and that the done pulse follows its scale write, and the Python side
 predicts every held cycle and SOLVE_CYCLES from the port protocol. The bound
 checker asserts that a held write stays on the port unchanged, that each beam

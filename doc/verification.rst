@@ -915,8 +915,11 @@ and exponent of each beam, fallback to the committed quiescent set), and
 SOLVE_CYCLES against the specified value less the 12 clocks by which the
 testbench hands over earlier, plus the held cycles that the testbench's model
 of the bank port predicts for its holds. Its bank takes a write only while the
-hold of the beam is low, and every beam taking part must take exactly 65 writes
-in order and one done pulse in the cycle after its scale. A beam that solves is also
+beam is adaptive and its hold is low, and every beam taking part must take
+exactly 65 writes in order and one done pulse in the cycle after its scale. A
+beam made manual during its writes must keep exactly the words of the leave
+rules, in the first run at its weight 19, its last weight, its first weight and
+its weight 40. A beam that solves is also
 checked against SciPy and its constraints. Each corner case checks that the
 model still gives the pivot index and causes that the case was built for.
 

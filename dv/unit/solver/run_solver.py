@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import dataclasses
 import os
 import pathlib
 import subprocess
@@ -166,10 +167,11 @@ def signed6(value):
 # weight 0 to 63 and then the scale on the port, a word stays there while the
 # hold of its beam is high and is taken in the first cycle with the hold low,
 # and the next slot starts two cycles after the scale is taken. A beam that
-# does not take part has a slot of two cycles.
+# does not take part has a slot of two cycles. A beam made manual in cycle t of
+# its slot keeps the writes up to t, and the next slot starts in t + 3.
 
 
-def port_schedule(adaptive, windows):
+def port_schedule(adaptive, windows, leave=None):
     """Take cycle of every write, held cycles and first cycle of each word on the port."""
     held = set()
     for b, start, end in windows:
@@ -182,14 +184,18 @@ def port_schedule(adaptive, windows):
         if not adaptive >> b & 1:
             cycle += 2
             continue
+        left = False
         for word in range(N + 1):
             first[b, word] = cycle
             while (b, cycle) in held:
                 cycle += 1
                 stalls += 1
+            if leave is not None and leave[0] == b and cycle > leave[1]:
+                left = True
+                break
             takes[b].append(cycle)
             cycle += 1
-        cycle += 1
+        cycle = leave[1] + 3 if left else cycle + 1
     return takes, stalls, first
 
 
@@ -268,20 +274,25 @@ class CaseList:
             self.script.extend(config_lines(self.beams[b], b))
 
     def add(self, name, matrix, loading, adaptive, hold=None, abort=0, reconfigure=(), reset=0,
-            expect=None):
+            expect=None, leave=None):
         for b, beam in reconfigure:
             self.beams[b] = beam
             self.script.extend(config_lines(beam, b))
         r_re, r_im = matrix
         index = len(self.cases)
         windows = hold_windows(hold, adaptive, self.hold_rng)
+        # a leave is given as (beam, word) and made in the first cycle of that
+        # word on the port
+        if leave is not None:
+            leave = (leave[0], port_schedule(adaptive, windows)[2][leave])
         self.cases.append(dict(name=name, r_re=r_re, r_im=r_im, loading=loading,
                                adaptive=adaptive, beams=list(self.beams), abort=abort or reset,
-                               hold=hold, windows=windows, expect=expect))
+                               hold=hold, windows=windows, leave=leave, expect=expect))
         self.script.append(f"adaptive {adaptive}")
         self.script.append(f"loading {loading:08x}")
         self.script.append(" ".join([f"hold {len(windows)}"] +
                                     [f"{b} {start} {end}" for b, start, end in windows]))
+        self.script.append("leave -1 -1" if leave is None else f"leave {leave[0]} {leave[1]}")
         if reset:
             # the configuration store is reset too, so the host writes it again
             self.script.append(f"reset {index} {reset}")
@@ -298,14 +309,14 @@ def build_cases(rng):
     plan = CaseList([Beam(rng, 1, 15, (0.3, 0.1)), Beam(rng, 4, 15, (-0.4, 0.2))])
 
     def scenario(name, sources, noise, loading, adaptive, dead=(), hold=None, abort=0,
-                 reconfigure=None, reset=0, expect=None):
+                 reconfigure=None, reset=0, expect=None, leave=None):
         if reconfigure is not None:
             b, beam = reconfigure
             plan.beams[b] = beam
             plan.script.extend(config_lines(beam, b))
         matrix = covariance(*snapshots(rng, sources, noise, dead))
         plan.add(name, matrix, loading, adaptive, hold=hold, abort=abort, reset=reset,
-                 expect=expect)
+                 expect=expect, leave=leave)
 
     interferers = [(1000.0 * 1000, 0.9, -0.2, 6), (1000.0 * 1000, -1.0, 0.4, 6)]
     signal = [(100.0, 0.3, 0.1, 4)]
@@ -343,6 +354,14 @@ def build_cases(rng):
              hold="sweep1")
     scenario("holds at the first and last words, beam 1 alone", interferers, 1000.0, 1 << 20, 2,
              hold="edges")
+    scenario("beam 0 made manual at its weight 19", signal + interferers, 1000.0, 1 << 20, 3,
+             leave=(0, 19))
+    scenario("beam 0 made manual at its last weight", interferers, 1000.0, 1 << 20, 3,
+             leave=(0, N - 1))
+    scenario("beam 1 made manual at its first weight", interferers, 1000.0, 1 << 20, 3,
+             leave=(1, 0))
+    scenario("beam 1 made manual at its weight 40", signal + interferers, 1000.0, 1 << 20, 3,
+             leave=(1, 40))
     return plan.cases, plan.script
 
 
@@ -570,9 +589,13 @@ def check(cases, solves, aborts, tb_errors):
                 f"SOLVE_CYCLES {out['cycles']} over {CYCLE_TARGET}")
         # the testbench hands the sums over earlier than the estimator does, and
         # every cycle in which a write is held moves the last write
-        takes, stalls, _ = port_schedule(case["adaptive"], case["windows"])
+        leave = case["leave"]
+        takes, stalls, _ = port_schedule(case["adaptive"], case["windows"], leave)
         expected_cycles = SOLVE_CYCLES[case["adaptive"]] - (HANDOVER_ESTIMATOR - HANDOVER_TB) + \
             stalls
+        if leave is not None:
+            # the interface specification's leave rules, as port_schedule applies them
+            expected_cycles = max(t[-1] for t in takes if t)
         verdict(name + " SOLVE_CYCLES", out["cycles"] == expected_cycles,
                 f"SOLVE_CYCLES {out['cycles']}, expected {expected_cycles} "
                 f"({stalls} held cycles)")
@@ -597,8 +620,14 @@ def check(cases, solves, aborts, tb_errors):
                 verdict(name + " bit-exact model", False, f"model raised {error!r}")
                 expected = None
             if expected is not None:
-                verdict(name + " status", out["status"] == expected.status_word(),
-                        f"status {out['status']:08x}, model {expected.status_word():08x}")
+                # a beam that left is not reported
+                reported = expected
+                if leave is not None:
+                    beams = list(expected.beams)
+                    beams[leave[0]] = None
+                    reported = dataclasses.replace(expected, beams=beams)
+                verdict(name + " status", out["status"] == reported.status_word(),
+                        f"status {out['status']:08x}, model {reported.status_word():08x}")
             if expected is not None and case["expect"] is not None:
                 # the scenario must still provoke the outcome it was built for
                 want = case["expect"]
@@ -618,11 +647,23 @@ def check(cases, solves, aborts, tb_errors):
                 verdict(bname + " untouched", out["writes"][b] == 0 and out["done"][b] == 0,
                         f"{out['writes'][b]} writes to a manual beam")
                 continue
-            verdict(bname + " writes", out["writes"][b] == 65 and out["done"][b] == 1,
-                    f"{out['writes'][b]} writes, {out['done'][b]} done pulses")
             beam = case["beams"][b]
             words = out["w"][b]
             w_int = [(signed16(x), signed16(x >> 16)) for x in words]
+            if leave is not None and leave[0] == b:
+                kept = len(takes[b])
+                verdict(bname + " writes up to the leave",
+                        out["writes"][b] == kept and out["done"][b] == 0 and kept < N + 1,
+                        f"{out['writes'][b]} writes and {out['done'][b]} done pulses, "
+                        f"expected {kept} writes and none")
+                if expected is not None:
+                    model_words = [tuple(x) for x in expected.beams[b].weights]
+                    verdict(bname + " words kept", w_int[:kept] == model_words[:kept] and
+                            all(x == 0xDEADBEEF for x in words[kept:]),
+                            f"{kept} words expected from the model and the rest untouched")
+                continue
+            verdict(bname + " writes", out["writes"][b] == 65 and out["done"][b] == 1,
+                    f"{out['writes'][b]} writes, {out['done'][b]} done pulses")
             exponent = signed6(out["scale"][b])
             shift = (out["scale"][b] >> 6) & 0x3F
             verdict(bname + " shift and ttd", shift == beam.shift and

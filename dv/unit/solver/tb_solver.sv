@@ -13,6 +13,7 @@ module tb_solver;
   logic          reg_abort = 1'b0;
   logic [  31:0] reg_loading = '0;
   logic [   1:0] reg_beam_adaptive = '0;
+  logic [   1:0] beam_left = '0;  // made manual during the solve
   logic          reg_sol_sel = 1'b0;
   logic          reg_sol_write = 1'b0;
   logic [  15:0] reg_sol_addr = '0;
@@ -60,7 +61,7 @@ module tb_solver;
       .reg_run           (reg_run),
       .reg_abort         (reg_abort),
       .reg_loading       (reg_loading),
-      .reg_beam_adaptive (reg_beam_adaptive),
+      .reg_beam_adaptive (reg_beam_adaptive & ~beam_left),
       .reg_sol_sel       (reg_sol_sel),
       .reg_sol_write     (reg_sol_write),
       .reg_sol_addr      (reg_sol_addr),
@@ -121,8 +122,9 @@ module tb_solver;
   assign cov_rd_data  = cov_rd_valid ? cov_mem[cov_base+cov_row_pipe[COV_LAT-1]] : '0;
 
   // BANK SINK
-  // A write is taken in a cycle in which it is on the port with the hold of its
-  // beam low, as in the weight bank, and the abort cycle drops it. The sink
+  // A write is taken in a cycle in which it is on the port with its beam
+  // adaptive and the hold of its beam low, as in the weight bank, and the abort
+  // cycle drops it. The sink
   // checks that every beam is written in order, weight 0 to 63 and then the
   // scale, and that the done pulse follows the cycle of the scale write.
   localparam int MAX_HOLDS = 1024;
@@ -141,7 +143,9 @@ module tb_solver;
   int hold_start[MAX_HOLDS];
   int hold_end[MAX_HOLDS];
 
-  wire port_taken = rst_n && sol_wb_we && !wb_sol_hold[sol_wb_beam] && !reg_abort;
+  wire [1:0] bank_open = reg_beam_adaptive & ~beam_left;
+  wire port_taken = rst_n && sol_wb_we && !wb_sol_hold[sol_wb_beam] && !reg_abort &&
+      bank_open[sol_wb_beam];
 
   always @(posedge clk) begin
     meta_taken <= '0;
@@ -193,6 +197,23 @@ module tb_solver;
           held = 1'b1;
       end
       wb_sol_hold[b] <= held;
+    end
+  end
+
+  // LEAVE STIMULUS
+  // A beam made manual in cycle leave_at after the window end, counted like the
+  // holds, reads ADAPTIVE low from the next cycle until the next window starts.
+  int   leave_beam = -1;
+  int   leave_at = -1;
+  logic leave_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (cov_win_start) begin
+      beam_left   <= '0;
+      leave_armed <= 1'b0;
+    end else begin
+      if (cov_win_end_s2) leave_armed <= 1'b1;
+      if (leave_armed && leave_beam >= 0 && since_end == leave_at) beam_left[leave_beam] <= 1'b1;
     end
   end
 
@@ -390,6 +411,9 @@ module tb_solver;
             code = $fscanf(fd, "%d %d %d", hold_beam[k], hold_start[k], hold_end[k]);
           end
           hold_count = arg0;
+        end
+        "leave": begin
+          code = $fscanf(fd, "%d %d", leave_beam, leave_at);
         end
         "wait": begin
           code = $fscanf(fd, "%d", arg0);
