@@ -918,8 +918,8 @@ of the bank port predicts for its holds. Its bank takes a write only while the
 beam is adaptive and its hold is low, and every beam taking part must take
 exactly 65 writes in order and one done pulse in the cycle after its scale. A
 beam made manual during its writes must keep exactly the words of the leave
-rules, in the first run at its weight 19, its last weight, its first weight and
-its weight 40. A beam that solves is also
+rules. The first run makes beam 0 manual at its weight 19 and at its last
+weight, and beam 1 at its first weight and at its weight 40. A beam that solves is also
 checked against SciPy and its constraints. Each corner case checks that the
 model still gives the pivot index and causes that the case was built for.
 
