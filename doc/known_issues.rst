@@ -89,7 +89,7 @@ Missed or unmeasured targets
        The write unit (17,855 cells, 8,591 ports) missed its first attempt: at
        2% utilization its 308 um die held every pin, global routing finished
        with no overflow, +25 ps of hold and one setup violation of -88 ps on an
-       unregistered port-to-port path (see the weaknesses), and detailed routing
+       unregistered port-to-port path, and detailed routing
        was killed by the out-of-memory killer at 15.2 GB. Its second attempt, at
        15% with pins on every track of M4, M5 and M7 (114 um die), was running
        when this revision's results were taken.
@@ -145,28 +145,17 @@ Weaknesses
 * The layouts of the register file and the solver control were run again on the
   RTL with the registered ADAPTIVE clear and the APB port opening from a flop,
   and pass. No other laid-out part instantiates the RTL that changed.
-* The whole-block figures come from one ``make synth`` folder in which parts
-  are mapped again only when their own sources change. The parts whose RTL did
-  not change with the registered ADAPTIVE clear (every part but the solver, the
-  register file and the top) kept netlists mapped just before it, with their
-  time stamps moved forward by hand. That change touched only the reset
-  synchronizer, the register file, the solver's top and its control, which none
-  of those parts instantiates. The column buffers, the solver and the top were
-  mapped again after the column buffer rework. The solver control changed after
-  that run (its idle report to the configuration store), so the solver's row
-  and the whole-block figures predate it. The control alone maps to 1,372
-  cells with +712 ps at the slow corner before placement, against 1,434 cells
-  and +703 ps before the change (``make synth SYNTH_TOP=ayb_solver_ctrl``).
+* The engine's write counter in the solver control counts a write on the bank
+  port in every cycle in which it is there, held or not. If a beam left while
+  its write was held, SOLVE_CYCLES would end at that held cycle instead of the
+  beam's last write taken, and the solve-in-flight flag would fall at the first
+  held cycle of the last scale write. The hold cannot rise during an engine
+  write from the block's ports, so this is found by reading the RTL and is
+  reached by no run.
 * Port delays are referenced to one flop of the module, the first that the SDC
   finds. A flop loaded from a port gets hold buffers for its clock skew against
   that flop as well as for the uncertainty and the margin, and a unit laid out
   alone does not show the insertion delay that the block's own tree will have.
-* The write unit drives ``sol_wb_wdata``, ``sol_wb_we``, ``sol_wb_ttd`` and
-  ``wr_done`` from its input ports without a register. The block's synthesis
-  meets timing on these paths, but laid out alone the unit gets only what the
-  two port delays leave (894 ps), and its layout showed -88 ps after global
-  routing on the path from ``buf_t1`` through the word select to
-  ``sol_wb_wdata``. A register there would move the specified SOLVE_CYCLES.
 * A parent of the float blocks needs many hold buffers: 1,838 for the
   multiply-subtract's 461 cells and 7,212 for the pivot's 2,795. Flops placed
   among the macros see clock skew, and the clock reaches the macros, with their

@@ -140,7 +140,7 @@ which any assertion failed, and as ``undecided`` when its simulation ends within
 that cycle. ``make mutants-checkers`` runs the checker faults of
 ``dv/mutants/checker_faults.tsv`` this way, with a limit of 500 (see
 *Verification plan*, section Column buffer schedule checks). Those rows are not
-part of the 30.
+part of the mutant table.
 
 Equivalent rows
 ---------------
@@ -218,6 +218,15 @@ This revision's ``.ci/run``, in a clean clone with the present tests and
 checkers, gave the same result: 28 of 30 rows killed, M21 and M24 proved
 equivalent, none left unexplained.
 
+The solver's write unit has since registered its port to the weight bank, and
+the hold no longer gates the state machine's writes. The line of M02 (that gate
+in the scale write) is gone with it, so M02 has left the table, which now holds
+29 rows, 14 of them control. M28 moved with the write unit's declarations. Its
+row keeps the line number of the draw, and the script finds its text at line
+124. A run of ``python3 scripts/mutants.py run M02 M28`` on
+that revision reported M02 as line-gone and killed M28 with ``make test-solver``
+in 88 s, with the baseline passing.
+
 The combiner, pre-steering and the register file had no row until
 ``draw --unit`` added ten, M33 to M42, with these counts:
 
@@ -242,7 +251,7 @@ The combiner, pre-steering and the register file had no row until
      - 2
      - M40 to M42
 
-The table now holds 40 rows, 20 of each class. The new rows were committed first
+The table now holds 39 rows, 19 of them control. The new rows were committed first
 and then run with ``python3 scripts/mutants.py run --jobs 2 --build-jobs 2 M33
 M34 M35 M36 M37 M38 M39 M40 M41 M42``. The baseline passed ``round_floor``,
 ``random_config`` and ``regs_basic`` on seed 1, and all ten rows were killed by
@@ -274,7 +283,7 @@ was first killed. M03, M07 and M20 now stop first on the assertions named above.
      - control
      - drop inversion
      - ``make test-solver``
-     - killed: ERROR: solve of case 0 did not finish
+     - killed in the earlier runs; left the table when its line was removed
    * - M03
      - solver
      - control
