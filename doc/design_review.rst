@@ -372,3 +372,63 @@ Not covered by this review:
   runs and were not recomputed.
 * The write-back spacing of the estimator, which the documents do not state, so
   only the range allowed by the stated rules was checked for C1 and D1.
+
+Review of the registered write port
+-----------------------------------
+
+The write unit's port to the weight bank was registered after the corrections,
+because the unit laid out alone missed setup on the path from the column buffers
+through the word select and the bank's hold to the port. The write sequence now
+runs one cycle ahead of the port and stalls while the write on the port is
+held, so the specified cycles do not move. A reviewer who had no part in the
+change read the requirements, the plan with its reviews, a description of the
+change and *Solve and result*, *Automatic swaps*, *Ownership of the shadow* and
+*Abort* of the interface specification, without the RTL, and worked the cases
+below through it. Each was then checked against the RTL as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - W1
+     - A clear of beam 0's ADAPTIVE in the cycle of its scale write W, with
+       SWAP_OFFSET 0. The bank takes that write, and the done pulse in W + 1 is
+       gated with the beam still taking part in W, so it would re-arm the
+       automatic swap that the clear discarded.
+     - high
+     - No change. The swap scheduler meets the done pulse in W + 1 with the
+       registered ADAPTIVE bit already low, so no swap follows, as in the
+       design before the change.
+     - ``adapt_meet_meta``, ``adapt_clear_swap``
+   * - W2
+     - A clear of beam 1 in the cycle of its last weight word leaves the scale
+       write, loaded in that cycle, on the port one cycle later. The bank drops
+       it, but a solve end taken from the port would read SOLVE_CYCLES 13,231
+       instead of 13,230, and a clear of beam 1 in c + 13,166 would read 13,167
+       instead of 13,165.
+     - medium
+     - The solver control counts a write only while its beam still takes part.
+     - ``adapt_meet_meta``, the leave cases of ``test-solver``
+   * - W3
+     - The hold is internal. A held write, the done pulse and the end of the
+       write phase were not defined for a hold, and the specification suggested
+       an engine write that a test could hold from the ports.
+     - low
+     - *Ownership of the shadow* now states that an engine write is never held
+       from the ports, and *Weight solver* gives the port rules (a held write
+       stays on the port unchanged and is taken when the hold is low). The
+       control still counts a held write as a write, which would matter only if
+       a beam left while held (a listed weakness).
+     - hold scenarios of ``test-solver``, ``adapt_hold_sweep``
+
+Cases worked through that found no fault: a hold rising or falling at the first
+word, mid-run, at the scale write and across beam 0's scale write to beam 1's
+first word, with no write lost, doubled or made into a referenced bank; every row
+of the slot table and the clear of beam 0 in c + 13,120 (SOLVE_CYCLES 13,187);
+the fixed SOLVE_CYCLES values and write phase ends; the earliest weight read,
+which is beam 0's word 0, converted first; COMMIT_BUSY after a solve.
