@@ -20,6 +20,11 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros
 endif
 
+# Verilator groups its C++ files by the job count unless told not to. A build
+# with another -j, or with a one-line RTL change, would then miss the cache for
+# a whole group instead of one file.
+CACHE_VFLAGS := --output-groups 0
+
 TEST_TARGETS :=
 
 -include dv/tb/tests.mk

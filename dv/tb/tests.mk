@@ -50,7 +50,7 @@ TB_TESTS += adapt_sinr3:2 adapt_time:2 adapt_kseq:2 adapt_fallback_qw:2 adapt_de
 # that the compile runs on every core.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ps/1ps --top-module ayb_tb -Irtl/include -Idv/tb -Wno-fatal \
-	--output-split 3000 --output-split-cfuncs 2000 \
+	--output-split 3000 --output-split-cfuncs 2000 $(CACHE_VFLAGS) \
 	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
 TEST_TARGETS += test-model-adaptive test-top

@@ -5,7 +5,7 @@ COV_SEED ?= 7
 test-cov:
 	rm -f $(COV_BUILD)/record.txt $(COV_BUILD)/coverage.dat
 	mkdir -p $(COV_BUILD)
-	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) \
+	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) $(CACHE_VFLAGS) \
 	  --x-assign unique --x-initial unique \
 	  --top-module ayb_cov_tb -Mdir $(COV_BUILD)/obj -o ayb_cov_tb \
 	  +incdir+rtl/include -F rtl/common/common.f -F rtl/cov/cov.f \

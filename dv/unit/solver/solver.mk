@@ -9,7 +9,7 @@ TEST_TARGETS += test-solver
 test-solver:
 	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage*.dat
 	mkdir -p $(SOLVER_BUILD)
-	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) \
+	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) $(CACHE_VFLAGS) \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module tb_solver --Mdir $(SOLVER_BUILD)/obj_dir -o tb_solver \
 	  +incdir+rtl/include -F rtl/common/common.f \
