@@ -88,9 +88,9 @@ and its text stands more than once in the file, the recorded line number is
 moved with it, so the row keeps its fault. The named test then
 runs with make in that tree, so it builds from the mutated copy without any
 change to the test makefiles. Each row builds in its own folder with two compile
-jobs, and as many rows run side by side as the cores allow (``nproc`` over two,
-at least one). Every build compiles through one ccache folder in the build
-folder, so a row recompiles only the C++ files that its fault changes. One more
+jobs, and one row runs on each core (``nproc``). Every build compiles through one
+ccache folder in the build folder, so a row recompiles only the C++ files that
+its fault changes. A fault that changes a model header changes every file. One more
 tree per make target, with the RTL unchanged, runs every named test of that
 target as a baseline. A proof named by an ``equivalent`` row runs at the start,
 beside the rows.

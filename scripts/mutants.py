@@ -579,7 +579,7 @@ def main():
     add.add_argument("--datapath", type=int, help="datapath rows, in place of --per-class")
     go = sub.add_parser("run")
     go.add_argument("--units", default="")
-    go.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 for the cores over the build jobs")
+    go.add_argument("--jobs", type=int, default=0, help="rows at a time, 0 for one a core")
     go.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one row")
     go.add_argument("--timeout", type=int, default=2400)
     go.add_argument("--error-limit", type=int, default=0,
@@ -601,8 +601,11 @@ def main():
         return 0
     BUILD_JOBS = args.build_jobs
     ERROR_LIMIT = args.error_limit
-    cores = len(os.sched_getaffinity(0))
-    jobs = args.jobs or max(1, cores // BUILD_JOBS)
+    # Most rows recompile a few files and spend the rest of their time in one
+    # verilation or simulation thread, so one row runs on each core. A fault that
+    # changes a model header recompiles every file, and the compile jobs then
+    # exceed the cores for a while.
+    jobs = args.jobs or len(os.sched_getaffinity(0))
     return run(args.units.split(), args.ids, jobs, args.timeout)
 
 

@@ -1,7 +1,7 @@
 # Units whose own tests pass in this landing. Only their rows run in CI.
 MUTANTS_CI_UNITS := cov fp solver wbank ingest regs combiner presteer
 
-# Rows run side by side, as many as the cores allow with two compile jobs each.
+# Rows run side by side, one a core, with two compile jobs each.
 MUTANTS_RUN := $(PYTHON) scripts/mutants.py run --build $(BUILD) --build-jobs 2
 
 .PHONY: mutants mutants-ci

@@ -161,7 +161,7 @@ Every testbench is built once, with line coverage and assertions on. `make test`
 leaves each run's coverage data and a record of its result, and `make coverage`
 merges that data with no build of its own. Run alone, or after a change to a
 source file, `make coverage` runs the tests first. The mutant rows run side by
-side, as many as `nproc` allows with two compile jobs each, and share one ccache
+side, one on each core with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
 This revision's run of `.ci/run`, in a clean clone with an empty HOME on the
