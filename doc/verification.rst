@@ -303,16 +303,18 @@ self-test (``test-model-adaptive``) and the top-level tests (``test-top``).
 
 ``make test-top`` builds the testbench once and hands every ``name:seed`` entry
 of ``TB_TESTS`` (``dv/tb/tests.mk``) to ``dv/tb/run_tests.py``. The runner
-simulates in parallel, checks each ``adapt_*`` log with the adaptive checker as
-soon as its simulation ends, and checks the other logs together with the
-streaming model, which counts the cover points over the whole set. A run fails
-when the simulation ends with an error (an assertion, the watchdog, a testbench
-``X`` record), when its log has no end record, or when its model finds a
-mismatch or compares nothing. The target fails if any run fails. Each run
-prints ``N passed, N failed``, the figures it measured and the range of wait
-states of every access class. A mismatch prints a short case with the beat, its
-positions and index, the bank tags and the expected and seen values. Misses are
-printed as a list.
+simulates in parallel, the streaming runs before the adaptive ones and the
+longest of each kind first, by the seconds that the last run in the build folder
+recorded, or else by ``dv/tb/run_seconds.txt``. A run in neither is started
+first. The runner checks each ``adapt_*`` log with the adaptive checker as soon
+as its simulation ends, and checks the other logs together with the streaming
+model, which counts the cover points over the whole set. A run fails when the
+simulation ends with an error (an assertion, the watchdog, a testbench ``X``
+record), when its log has no end record, or when its model finds a mismatch or
+compares nothing. The target fails if any run fails. Each run prints ``N passed,
+N failed``, the figures it measured and the range of wait states of every access
+class. A mismatch prints a short case with the beat, its positions and index,
+the bank tags and the expected and seen values. Misses are printed as a list.
 
 One run by hand::
 

@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 MODEL = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model")
 
@@ -42,6 +43,20 @@ def simulate(args, entry):
     return name, seed, log, error
 
 
+def read_seconds(paths):
+    """Seconds of each name:seed from the given tables, a later table overriding an earlier one."""
+    seconds = {}
+    for path in paths:
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 2 and not line.startswith("#"):
+                    seconds[fields[0]] = float(fields[1])
+    return seconds
+
+
 def check(script, logs, verbose, jobs=1):
     command = [sys.executable, os.path.join(MODEL, script)] + (["-v"] if verbose else []) \
         + ([f"--jobs={jobs}"] if jobs > 1 else []) + logs
@@ -61,6 +76,9 @@ def main():
                         help="check every streaming log alone as soon as its simulation ends")
     parser.add_argument("--drop-passed", action="store_true",
                         help="delete the port log of every run checked alone that passes")
+    parser.add_argument("--seconds", action="append", default=[],
+                        help="table of name:seed and seconds that orders the runs, longest first")
+    parser.add_argument("--record-seconds", default="", help="file that takes this run's seconds")
     parser.add_argument("-v", "--verbose", action="store_true")
     parser.add_argument("tests", nargs="+", help="name:seed")
     args = parser.parse_args()
@@ -77,17 +95,37 @@ def main():
         alone_entries = stream_entries + alone_entries
         stream_entries = []
 
+    # The streaming runs start first, because their logs are checked together once
+    # the last of them has ended. Within each kind the longest runs start first, so
+    # that no core waits on one long run at the end. A run missing from the tables
+    # is taken as the longest, since a new test can be.
+    known = read_seconds(args.seconds)
+    elapsed = {}
+
+    def simulate_timed(entry):
+        start = time.monotonic()
+        run = simulate(args, entry)
+        elapsed[entry] = time.monotonic() - start
+        return run
+
     def simulate_and_check(entry):
+        start = time.monotonic()
         run = simulate(args, entry)
         script = "check_adaptive.py" if run[0].startswith("adapt_") else "check_stream.py"
         result = check(script, [run[2]], args.verbose)
         if args.drop_passed and result[0] and run[3] is None:
             os.remove(run[2])
+        elapsed[entry] = time.monotonic() - start
         return run, result
 
+    entries = [(entry, simulate_timed) for entry in stream_entries] \
+        + [(entry, simulate_and_check) for entry in alone_entries]
+    order = sorted(range(len(entries)), key=lambda index: (index >= len(stream_entries),
+                                                           -known.get(entries[index][0], float("inf"))))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        stream_jobs = [pool.submit(simulate, args, entry) for entry in stream_entries]
-        alone_jobs = [pool.submit(simulate_and_check, entry) for entry in alone_entries]
+        jobs = {index: pool.submit(entries[index][1], entries[index][0]) for index in order}
+        stream_jobs = [jobs[index] for index in range(len(stream_entries))]
+        alone_jobs = [jobs[index] for index in range(len(stream_entries), len(entries))]
         stream = [job.result() for job in stream_jobs]
         stream_result = check("check_stream.py", [run[2] for run in stream],
                               args.verbose, args.jobs) if stream else None
@@ -112,6 +150,11 @@ def main():
         print(text, end="")
         if not ok:
             failed.add((name, seed))
+
+    if args.record_seconds:
+        with open(args.record_seconds, "w") as handle:
+            for entry in sorted(elapsed, key=lambda entry: -elapsed[entry]):
+                handle.write(f"{entry} {elapsed[entry]:.0f}\n")
 
     passed = len(runs) - len({(n, s) for n, s in failed if n != "check_stream"})
     print(f"top level: {passed} passed, {len(runs) - passed} failed")

@@ -69,13 +69,18 @@ ADAPT_SEEDS = $(sort $(foreach entry,$(filter adapt_%,$(TB_TESTS)),$(lastword $(
 ADAPT_STAMPS = $(foreach seed,$(ADAPT_SEEDS),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info)
 
 # Each run writes its own coverage data, and the record tells make coverage
-# which runs these are and whether they passed.
+# which runs these are and whether they passed. The runs start longest first, by
+# the seconds of the last run in this build folder or else by the committed
+# table, which is refreshed by copying the last run's seconds over it.
+TB_SECONDS := dv/tb/run_seconds.txt
+
 test-top: $(TB_BIN) $(ADAPT_STAMPS)
 	rm -rf $(TB_BUILD)/coverage $(TB_BUILD)/record.txt
 	mkdir -p $(TB_BUILD)/coverage
 	set -o pipefail; \
 	if $(PYTHON) -u dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
-		--adapt-dir $(ADAPT_DIR) \
+		--adapt-dir $(ADAPT_DIR) --seconds $(TB_SECONDS) --seconds $(TB_BUILD)/run_seconds.txt \
+		--record-seconds $(TB_BUILD)/run_seconds.txt \
 		--run-args '+verilator+coverage+file+$(TB_BUILD)/coverage/{name}_{seed}.dat $(TB_RUN_ARGS)' \
 		-v $(TB_TESTS) | tee $(TB_BUILD)/test-top.out; then result=ok; else result=failed; fi; \
 	printf 'test-top %s\ntests %s\n' $$result "$(strip $(TB_TESTS))" > $(TB_BUILD)/record.txt; \
