@@ -31,9 +31,10 @@ simulation checks only their consequences across all lanes
 Running
 -------
 
-``make formal`` runs every ``formal/*.sby`` in turn, each in
-``$(BUILD)/formal/<name>``, and prints one line per file with its result and run
-time. A failed proof, an undecided induction, a tool error or a run past
+``make formal`` runs every ``formal/*.sby`` in ``$(BUILD)/formal/<name>``,
+``FORMAL_JOBS`` side by side (half of ``nproc``, since an smtbmc proof runs its
+base case and induction at once), and prints one line per file with its result
+and run time. A failed proof, an undecided induction, a tool error or a run past
 ``FORMAL_TIMEOUT`` (600 s) fails the target.
 
 The lane schedule group (``formal/ayb_solver_sched.sby``) takes minutes, not

@@ -5,32 +5,38 @@ FORMAL_SBY := $(filter-out $(FORMAL_SLOW),$(sort $(wildcard formal/*.sby)))
 FORMAL_TIMEOUT ?= 600
 FORMAL_SLOW_TIMEOUT ?= 3600
 
-# Each .sby runs in its own folder. A failed, undecided or timed-out proof
-# fails the target.
-define formal_run
-	@test -n "$(1)" || { echo "FAIL formal: no .sby files"; exit 1; }
-	@mkdir -p $(FORMAL_BUILD)
-	@failed=0; \
-	for sby in $(1); do \
-		name=$$(basename $$sby .sby); \
-		start=$$(date +%s); \
-		if (cd formal && timeout $(2) sby -f -d $(abspath $(FORMAL_BUILD))/$$name $$name.sby) \
-			> $(FORMAL_BUILD)/$$name.log 2>&1; then \
-			result=PASS; \
-		else \
-			result=FAIL; failed=1; \
-		fi; \
-		echo "$$result $$name ($$(( $$(date +%s) - start )) s): $$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' $(FORMAL_BUILD)/$$name.log | tail -1)"; \
-		if [ $$result = FAIL ]; then \
-			grep -E "failed assertion|ERROR" $(FORMAL_BUILD)/$$name.log | sed 's/^/    /' | head -5; \
-		fi; \
-	done; \
-	exit $$failed
-endef
+# Each .sby runs in its own folder, FORMAL_JOBS at a time. A prove with smtbmc
+# runs its base case and induction side by side, so a job takes two cores. A
+# failed, undecided or timed-out proof fails the target, and so does a group
+# that leaves no result.
+FORMAL_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+FORMAL_RESULTS := $(patsubst formal/%.sby,$(FORMAL_BUILD)/%.result,$(FORMAL_SBY))
+
+$(FORMAL_BUILD)/%.result:
+	@start=$$(date +%s); \
+	if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$* $*.sby) \
+		> $(FORMAL_BUILD)/$*.log 2>&1; then \
+		result=PASS; \
+	else \
+		result=FAIL; \
+	fi; \
+	{ echo "$$result $* ($$(( $$(date +%s) - start )) s): $$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' $(FORMAL_BUILD)/$*.log | tail -1)"; \
+	if [ $$result = FAIL ]; then \
+		grep -E "failed assertion|ERROR" $(FORMAL_BUILD)/$*.log | sed 's/^/    /' | head -5; \
+	fi; } > $@
 
 .PHONY: formal formal-sched
 formal:
-	$(call formal_run,$(FORMAL_SBY),$(FORMAL_TIMEOUT))
+	@test -n "$(FORMAL_SBY)" || { echo "FAIL formal: no .sby files"; exit 1; }
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@failed=0; \
+	for result in $(FORMAL_RESULTS); do \
+		cat $$result 2>/dev/null || echo "FAIL $$(basename $$result .result): no result"; \
+		grep -q '^PASS ' $$result 2>/dev/null || failed=1; \
+	done; \
+	exit $$failed
 
 # One task per lane, FORMAL_SCHED_JOBS at a time. sby fails if any task fails.
 FORMAL_SCHED_JOBS ?= 2
