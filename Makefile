@@ -44,7 +44,12 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -F $(RTL_F)
 	slang --top $(TOP) -F $(RTL_F)
 
-test: $(TEST_TARGETS)
+# The test targets run side by side, so that the unit tests' builds and their
+# few simulations overlap the top-level runs instead of following them. Each
+# target's output is printed in one piece when it ends, and every target runs
+# even after another has failed.
+test:
+	@$(MAKE) --no-print-directory -k -j $(words $(TEST_TARGETS)) --output-sync=target $(TEST_TARGETS)
 
 elab:
 	mkdir -p $(BUILD)/elab

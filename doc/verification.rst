@@ -297,9 +297,10 @@ The port checker sees only the ports.
 Running and judging tests
 -------------------------
 
-``make test`` runs the unit testbenches (``test-cov``, ``test-fp``,
-``test-solver``), the register header check (``header-check``), the model
-self-test (``test-model-adaptive``) and the top-level tests (``test-top``).
+``make test`` runs side by side the unit testbenches (``test-cov``,
+``test-fp``, ``test-solver``), the register header check (``header-check``), the
+model self-test (``test-model-adaptive``) and the top-level tests
+(``test-top``).
 
 ``make test-top`` builds the testbench once and hands every ``name:seed`` entry
 of ``TB_TESTS`` (``dv/tb/tests.mk``) to ``dv/tb/run_tests.py``. The runner
