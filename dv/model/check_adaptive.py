@@ -127,6 +127,7 @@ TEST_CASES = {
     "adapt_status_change": "adapt_i2",
     "adapt_meet_solve_end_beam1": "adapt_i3",
     "adapt_meet_done_beam1": "adapt_i1",
+    "adapt_meet_meta": "adapt_i1",
 }
 
 
@@ -293,6 +294,7 @@ class Solve:
         self.slots = {}  # per beam: write cycle of each weight, of the scale, slot end
         self.phase_end = None
         self.wrote = False
+        self.last_shadow = None  # cycle of the last shadow write of the solve
         self.done_cycle = None
         self.result = None
 
@@ -332,6 +334,7 @@ class Solve:
             start = slot_end + 1
         self.phase_end = start - 1 + PHASE_TAIL
         self.wrote = last_write is not None
+        self.last_shadow = last_write
         if end is None:
             end = last_write if last_write is not None else self.phase_end
         self.done_cycle = end
@@ -1396,15 +1399,15 @@ class Checker:
     def check_solve_cycles(self, cycle, seen, solve):
         """SOLVE_CYCLES against the last solve whose values a read in cycle sees.
 
-        The value counts to the solve's end from its write schedule, which moves
-        earlier when a beam leaves.
+        The value counts to the last shadow write of the write schedule, which
+        moves earlier when a beam leaves.
         """
         self.check(seen <= ADAPT_LIMIT, f"SOLVE_CYCLES {seen} over {ADAPT_LIMIT}")
         if solve is None:
             self.check(seen == 0, f"SOLVE_CYCLES read in cycle {cycle}: {seen}, expected the "
                        f"reset value 0")
             return
-        expected = solve.done_cycle - solve.end_cycle
+        expected = solve_cycles(solve)
         start = solve.end_participants
         if list(start) == solve.participants:
             self.check(expected == SOLVE_CYCLES[start], f"solve {solve.number}: schedule gives "
@@ -1619,6 +1622,18 @@ def commit_busy_rule(commit, cycle):
     if start is None:
         return 1
     return int(cycle <= start + COPY_LENGTH)
+
+
+def solve_cycles(solve):
+    """SOLVE_CYCLES of a solve (Solve and result).
+
+    It counts to the last shadow write, or to the end of the write phase when
+    the solve wrote nothing. A clear of beam 1 between beam 0's last write and
+    its own first ends the solve in the cycle of the clear, which comes after
+    that write and so is not counted.
+    """
+    last = solve.last_shadow if solve.wrote else solve.phase_end
+    return last - solve.end_cycle
 
 
 def status_from(solve):

@@ -530,6 +530,32 @@ def test_checker_rules(res):
         res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} after an abort in c + 500: "
                   f"0x{got:x}, expected 0x{want:x}")
 
+    # beam 1 leaving a solve of both beams around its own slot (Solve and result)
+    # leave, beam 1 weights, scale cycle, solve end, SOLVE_CYCLES, phase end
+    cases = [
+        (None, 64, c + 13231, c + 13231, 13231, c + 13234, "no beam leaves"),
+        (c + 13166, 0, None, c + 13166, 13165, c + 13170, "leave before the slot starts"),
+        (c + 13167, 1, None, c + 13167, 13167, c + 13171, "leave at the slot start"),
+        (c + 13229, 63, None, c + 13229, 13229, c + 13233, "leave at weight 62"),
+        (c + 13230, 64, None, c + 13230, 13230, c + 13234, "leave at weight 63"),
+        (c + 13231, 64, c + 13231, c + 13231, 13231, c + 13234, "leave at the scale write"),
+    ]
+    for leave, weights, scale, done, count, phase_end, what in cases:
+        solve = chk.Solve(1, 100, 0)
+        solve.end_cycle = c
+        solve.end_participants = (0, 1)
+        solve.participants = [0, 1]
+        if leave is not None:
+            solve.leaves[1] = leave
+        solve.schedule()
+        got = (len(solve.slots[1]["writes"]), solve.slots[1]["scale"], solve.done_cycle,
+               chk.solve_cycles(solve), solve.phase_end)
+        want = (weights, scale, done, count, phase_end)
+        res.check(got == want, f"beam 1 {what}: weights, scale, end, SOLVE_CYCLES and phase "
+                  f"end {got}, expected {want}")
+        res.check(solve.last_write(0) == c + 13165, f"beam 1 {what}: beam 0's last write in "
+                  f"c + {solve.last_write(0) - c}, expected c + 13165")
+
     # byte merging of a register write with partial strobes
     res.check(chk.merge(563, 0x0000_0110, 0b0001) & 0x3FF == 0x210,
               "WIN_INTERVAL low byte merged onto 563")
