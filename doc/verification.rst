@@ -446,7 +446,7 @@ Features
    * - shadow ownership and ADAPTIVE (*Ownership of the shadow*)
      - ``adaptive_rules``, ``adapt_arm_cancel``, ``adapt_meet_take``,
        ``adapt_meet_write``, ``adapt_meet_last``, ``adapt_clear_alone``,
-       ``adapt_clear_both``, ``adapt_clear_swap``
+       ``adapt_clear_both``, ``adapt_clear_swap``, ``adapt_meet_meta``
    * - windows, engine control and WIN_INTERVAL (*Windows and snapshots*)
      - ``int_engine``, ``adapt_meet_engine``, ``adapt_meet_control``,
        ``adapt_interval_behind``, ``adapt_abort_restart``, ``adapt_gap_mismatch``
@@ -458,14 +458,15 @@ Features
        ``adapt_commit_gap``, ``adapt_commit_point``, ``regs_refuse``
    * - solve, status and beams reported (*Solve and result*)
      - ``adapt_time``, ``adapt_status_change``, ``adapt_leave_fault``,
-       ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``
+       ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``,
+       ``adapt_meet_meta``
    * - faults and fallback (*Faults and fallback*)
      - ``adapt_dead``, ``adapt_dead_first``, ``adapt_dead_last``,
        ``adapt_fallback_qw``, ``adapt_beam1_fault``, ``adapt_range_fault``,
        ``adapt_pivot_last``, solver unit corner set
    * - abort (*Abort*)
      - ``adapt_abort``, ``abort_engine``, ``adapt_meet_abort_both``,
-       ``adapt_meet_done``, ``adapt_abort_restart``
+       ``adapt_meet_done``, ``adapt_abort_restart``, ``adapt_meet_meta``
    * - APB access and the register map (*APB access*, *Registers*)
      - ``regs_basic``, ``regs_map``, ``regs_strobe``, ``regs_strobe_qw``,
        ``regs_strobe_c``, ``regs_refuse``, ``regs_live``, ``scale_strobe``,
@@ -791,6 +792,12 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
    * - ``adapt_meet_point_both``
      - 1
      - commits at the end of a solve of both beams as a configuration point
+   * - ``adapt_meet_meta``
+     - 1
+     - both beams with swap offset 0, one request per solve: ADAPTIVE of beam 0
+       cleared around its meta word, of beam 1 before its slot, at its first
+       and last two weights and around its meta word, and ABORT around beam
+       1's meta word. SINGLE at the end of each solve, all four banks read back
    * - ``adapt_pivot_last``
      - 1
      - directed lane data that faults first at pivot 63

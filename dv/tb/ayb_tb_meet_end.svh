@@ -151,6 +151,115 @@ task automatic test_adapt_meet_abort_both();
   tick(100);
 endtask
 
+// CLEAR OR ABORT AT EACH BEAM'S META WORD
+// Both beams take part with a zero swap offset, so each swap is due before the
+// beam's last shadow write (its meta word: E, SH and TTD) and is made late, on
+// the beat in the cycle of that write. One request per solve, taken in a cycle
+// counted from the window-end beat: a clear of ADAPTIVE around beam 0's meta
+// word, a clear of beam 1 just before its slot, at its first weight, at its
+// last two weights and around its meta word, and an abort around beam 1's meta
+// word. The host loads both shadows before each window, so a word that the
+// engine did not write shows when the shadows are read back.
+//
+// A SINGLE taken in the given cycle starts the window of the next round. The
+// host's next access after one taken in cycle t is taken in t + 3 at the
+// earliest, so where the solve ends with the request the SINGLE comes three
+// cycles later. A clear of beam 0 leaves the end of the solve at beam 1's meta
+// word, and there a SINGLE is taken one cycle before the end, where it must be
+// ignored, or in the end cycle itself.
+localparam int META_CLEAR0 = 0;  // request kinds
+localparam int META_CLEAR1 = 1;
+localparam int META_ABORT = 2;
+
+// Access taken in cycle taken. An access begun at once after the one before is
+// taken three cycles after it, one cycle earlier than meet_before allows.
+task automatic meet_meta_access(bit write, logic [15:0] addr, logic [31:0] data, longint taken,
+                                longint previous);
+  if (taken != previous + 3) meet_before(taken);
+  if (write) wr(addr, data);
+  else rd_only(addr);
+  if (apb_done_cycle != taken + 1)
+    fail($sformatf(
+         "access 0x%04h meant for cycle %0d completed in cycle %0d", addr, taken, apb_done_cycle));
+endtask
+
+task automatic meet_meta_round(int kind, int request, int single_early, int single, bit first);
+  longint end_cycle, taken;
+  int beam = kind == META_CLEAR0 ? 0 : 1;
+  string what;
+  for (int b = 0; b < AYB_NUM_BEAM; b++) load_shadow(b, 14, 19, 1'b1);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) adapt_mode(b, 1'b1);
+  wr(AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
+  if (first) meet_engine_start(1'b0);
+  end_cycle = meet_end_cycle(0, 0);
+  taken = end_cycle + longint'(request);
+
+  // request and the SINGLEs around the end of the solve
+  meet_meta_access(1'b0, AYB_REG_ENGINE_STATUS, 32'h0, taken - 6, 0);
+  meet_meta_access(1'b0, beam_addr(beam, AYB_BEAM_STATUS), 32'h0, taken - 3, taken - 6);
+  if (kind == META_ABORT)
+    meet_meta_access(1'b1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_ABORT_BIT, taken, taken - 3);
+  else meet_meta_access(1'b1, beam_addr(beam, AYB_BEAM_CTRL), 32'h1, taken, taken - 3);
+  what = kind == META_ABORT ? "abort" : $sformatf("clear of beam %0d", beam);
+  measure($sformatf(
+          "%s taken in c + %0d, window-end beat in cycle c = %0d", what, request, end_cycle));
+  if (single_early != 0) begin
+    meet_meta_access(1'b1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT,
+                     end_cycle + longint'(single_early), taken);
+    taken = end_cycle + longint'(single_early);
+  end
+  if (single != 0) begin
+    meet_meta_access(1'b1, AYB_REG_ENGINE_CTRL, 32'h1 << AYB_ENG_SINGLE_BIT,
+                     end_cycle + longint'(single), taken);
+    meet_start = end_cycle + longint'(single);
+  end
+  rd_only(beam_addr(beam, AYB_BEAM_STATUS));
+  rd_only(AYB_REG_ENGINE_STATUS);
+  rd_only(AYB_REG_INT_STATUS);
+
+  // status once the write phase is over
+  tick(80);
+  rd_only(AYB_REG_INT_STATUS);
+  rd_only(AYB_REG_SOLVE_STATUS);
+  rd_only(AYB_REG_SOLVE_CYCLES);
+  rd_only(AYB_REG_ENGINE_STATUS);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) rd_only(beam_addr(b, AYB_BEAM_STATUS));
+
+  // both banks of both beams, the shadows once the host owns them
+  for (int b = 0; b < AYB_NUM_BEAM; b++) adapt_mode(b, 1'b0);
+  for (int b = 0; b < AYB_NUM_BEAM; b++) begin
+    adapt_read_bank(b, 1'b0);
+    adapt_read_bank(b, 1'b1);
+  end
+  rd_only(AYB_REG_INT_STATUS);
+endtask
+
+task automatic test_adapt_meet_meta();
+  int beam0_last = MEET_SOLVE_BEAM0;
+  int beam1_last = MEET_SOLVE_BOTH;
+  max_cycles = 400000;
+  adapt_setup("adapt_i1", "main", 2'b00, 0);
+
+  // beam 1 before its slot, at its first weight, its last two and its meta word
+  meet_meta_round(META_CLEAR1, beam0_last + 1, 0, beam0_last + 4, 1'b1);
+  meet_meta_round(META_CLEAR1, beam0_last + 2, 0, beam0_last + 5, 1'b0);
+  meet_meta_round(META_CLEAR1, beam1_last - 2, 0, beam1_last + 1, 1'b0);
+  meet_meta_round(META_CLEAR1, beam1_last - 1, 0, beam1_last + 2, 1'b0);
+  meet_meta_round(META_CLEAR1, beam1_last, 0, beam1_last + 3, 1'b0);
+  meet_meta_round(META_CLEAR1, beam1_last + 1, 0, beam1_last + 4, 1'b0);
+
+  // beam 0 around its meta word
+  meet_meta_round(META_CLEAR0, beam0_last - 1, beam1_last - 1, beam1_last + 2, 1'b0);
+  meet_meta_round(META_CLEAR0, beam0_last, 0, beam1_last, 1'b0);
+  meet_meta_round(META_CLEAR0, beam0_last + 1, beam1_last - 1, beam1_last + 2, 1'b0);
+
+  // abort around beam 1's meta word
+  meet_meta_round(META_ABORT, beam1_last - 1, 0, beam1_last + 2, 1'b0);
+  meet_meta_round(META_ABORT, beam1_last, 0, beam1_last + 3, 1'b0);
+  meet_meta_round(META_ABORT, beam1_last + 1, 0, 0, 1'b0);
+  tick(100);
+endtask
+
 // CONFIGURATION POINT AT THE END OF THE SOLVE
 // At interval 270 the next window starts long before the solve of both beams
 // ends, so that end is the configuration point of the next solve. A commit
@@ -273,6 +382,7 @@ task automatic run_meet_end_test(string name, output bit known);
   case (name)
     "adapt_meet_done_both": test_adapt_meet_done_both();
     "adapt_meet_abort_both": test_adapt_meet_abort_both();
+    "adapt_meet_meta": test_adapt_meet_meta();
     "adapt_meet_point_both": test_adapt_meet_point_both();
     "adapt_pivot_last": test_adapt_pivot_last();
     "adapt_leave_fault": test_adapt_leave_fault();

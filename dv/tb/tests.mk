@@ -107,6 +107,7 @@ TB_TESTS += adapt_gap_mismatch:1 adapt_meet_control:1 adapt_range_fault:1
 TB_TESTS += adapt_commit_bound:1 adapt_commit_gap:1 adapt_commit_point:1 adapt_status_edges:1
 TB_TESTS += adapt_interval_behind:1
 TB_TESTS += adapt_status_change:1 adapt_meet_solve_end_beam1:1 adapt_meet_done_beam1:1 int_edges:1
+TB_TESTS += adapt_meet_meta:1
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
