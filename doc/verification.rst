@@ -795,9 +795,10 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
    * - ``adapt_meet_meta``
      - 1
      - both beams with swap offset 0, one request per solve: ADAPTIVE of beam 0
-       cleared around its meta word, of beam 1 before its slot, at its first
-       and last two weights and around its meta word, and ABORT around beam
-       1's meta word. SINGLE at the end of each solve, all four banks read back
+       cleared around its scale write, of beam 1 before its slot, at its first
+       and last two weights and around its scale write, and ABORT around beam
+       1's scale write. SINGLE at the end of each solve, all four banks read
+       back
    * - ``adapt_pivot_last``
      - 1
      - directed lane data that faults first at pivot 63

@@ -151,22 +151,22 @@ task automatic test_adapt_meet_abort_both();
   tick(100);
 endtask
 
-// CLEAR OR ABORT AT EACH BEAM'S META WORD
+// CLEAR OR ABORT AT EACH BEAM'S SCALE WRITE
 // Both beams take part with a zero swap offset, so each swap is due before the
-// beam's last shadow write (its meta word: E, SH and TTD) and is made late, on
-// the beat in the cycle of that write. One request per solve, taken in a cycle
-// counted from the window-end beat: a clear of ADAPTIVE around beam 0's meta
-// word, a clear of beam 1 just before its slot, at its first weight, at its
-// last two weights and around its meta word, and an abort around beam 1's meta
-// word. The host loads both shadows before each window, so a word that the
-// engine did not write shows when the shadows are read back.
+// beam's last shadow write (the scale write, E, SH and TTD in one cycle) and is
+// made late, on the beat in the cycle of that write. One request per solve,
+// taken in a cycle counted from the window-end beat: a clear of ADAPTIVE around
+// beam 0's scale write, a clear of beam 1 just before its slot, at its first
+// weight, at its last two weights and around its scale write, and an abort
+// around beam 1's scale write. The host loads both shadows before each window,
+// so a word that the engine did not write shows when the shadows are read back.
 //
 // A SINGLE taken in the given cycle starts the window of the next round. The
 // host's next access after one taken in cycle t is taken in t + 3 at the
 // earliest, so where the solve ends with the request the SINGLE comes three
-// cycles later. A clear of beam 0 leaves the end of the solve at beam 1's meta
-// word, and there a SINGLE is taken one cycle before the end, where it must be
-// ignored, or in the end cycle itself.
+// cycles later. A clear of beam 0 leaves the end of the solve at beam 1's
+// scale write, and there a SINGLE is taken one cycle before the end, where it
+// must be ignored, or in the end cycle itself.
 localparam int META_CLEAR0 = 0;  // request kinds
 localparam int META_CLEAR1 = 1;
 localparam int META_ABORT = 2;
@@ -240,7 +240,7 @@ task automatic test_adapt_meet_meta();
   max_cycles = 400000;
   adapt_setup("adapt_i1", "main", 2'b00, 0);
 
-  // beam 1 before its slot, at its first weight, its last two and its meta word
+  // beam 1 before its slot, at its first weight, its last two and its scale
   meet_meta_round(META_CLEAR1, beam0_last + 1, 0, beam0_last + 4, 1'b1);
   meet_meta_round(META_CLEAR1, beam0_last + 2, 0, beam0_last + 5, 1'b0);
   meet_meta_round(META_CLEAR1, beam1_last - 2, 0, beam1_last + 1, 1'b0);
@@ -248,12 +248,12 @@ task automatic test_adapt_meet_meta();
   meet_meta_round(META_CLEAR1, beam1_last, 0, beam1_last + 3, 1'b0);
   meet_meta_round(META_CLEAR1, beam1_last + 1, 0, beam1_last + 4, 1'b0);
 
-  // beam 0 around its meta word
+  // beam 0 around its scale write
   meet_meta_round(META_CLEAR0, beam0_last - 1, beam1_last - 1, beam1_last + 2, 1'b0);
   meet_meta_round(META_CLEAR0, beam0_last, 0, beam1_last, 1'b0);
   meet_meta_round(META_CLEAR0, beam0_last + 1, beam1_last - 1, beam1_last + 2, 1'b0);
 
-  // abort around beam 1's meta word
+  // abort around beam 1's scale write
   meet_meta_round(META_ABORT, beam1_last - 1, 0, beam1_last + 2, 1'b0);
   meet_meta_round(META_ABORT, beam1_last, 0, beam1_last + 3, 1'b0);
   meet_meta_round(META_ABORT, beam1_last + 1, 0, 0, 1'b0);
