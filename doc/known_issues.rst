@@ -211,7 +211,7 @@ Weaknesses
   ``a_t_read_one_beam``.
 * The CI time aim of half an hour is missed. This revision's ``.ci/run`` took
   3,728 s on 8 cores shared with three layouts, and the last run on a less
-  loaded machine took 1,832 s with 125 of the present 139 top-level runs.
+  loaded machine took 1,832 s with 125 of the present 140 top-level runs.
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).
@@ -231,6 +231,15 @@ Weaknesses
 * A restart after an abort is driven only with the abort in c + 1 and the
   restart in c + 4, with no lane gaps (``adapt_abort_restart``). Aborts later in
   the read-out are not driven.
+* The engine hold during a beam's writes is reached only by forcing it from the
+  testbench (``adapt_hold_sweep``), with both beams taking part and on seed 1.
+  A held write phase cut by an abort or a clear of ADAPTIVE is not modelled,
+  and the adaptive checker fails such a run instead of checking it. The force
+  acts on the net that the solver sees, not on the weight bank's own write
+  gate, which changed the held word in the forced cycle. That the bank never
+  writes a referenced bank is checked by ``a_no_write_referenced`` and proved
+  with the weight bank's properties, but no top-level run raises the bank's own
+  hold during an engine write.
 * Verilator 5.052 evaluates ``$past`` and ``|=>`` wrongly inside generate loops,
   so the bound checkers keep their properties out of generate blocks.
 * Coverage is line and branch coverage from Verilator, which places no point on a

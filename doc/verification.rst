@@ -94,6 +94,10 @@ marked decimal.
    * - ``O``
      - cycle, beam (decimal), ``tdata`` (16 digits), ``tuser``
      - every cycle in which that beam's ``tvalid`` is high
+   * - ``H``
+     - cycle, beams whose engine hold the testbench forces high (decimal, bit b
+       for beam b)
+     - every cycle of a forced hold (``adapt_hold_sweep``)
    * - ``M``
      - free text
      - a figure measured by the testbench
@@ -177,6 +181,8 @@ solve (``lcmv.py``). It checks:
   part, and so the adaptation time of at most 14,400 clocks
 * the shadow write schedule, the shadow words left by a clear of ADAPTIVE or an
   abort, and the beams reported in SOLVE_STATUS
+* the write phase behind a forced engine hold, from the ``H`` records (see
+  ``adapt_hold_sweep``)
 * SOLVE_STATUS, WIN_END, ENGINE_STATUS, BEAM_STATUS (LIVE, HOST_OWNS, AUTO,
   SHADOW_BUSY, COMMIT_BUSY) and every INT_STATUS and ELEM_SAT bit, each in every
   read, at the cycles of the specification
@@ -230,7 +236,7 @@ checkers. The mirror checkers are the concurrent forms of the formal properties
    * - ``ayb_wbank_chk``, ``ayb_wbank_mirror_chk``
      - ``ayb_wbank``
      - sample counter, swaps as scheduled, the live bank never written, shadow
-       ownership, ``tuser`` bank bits, the solver hold
+       ownership, ``tuser`` bank bits
    * - ``ayb_cfg_store_mirror_chk``
      - ``ayb_cfg_store``
      - pending and committed sets stable, commit copies, no read during the
@@ -459,7 +465,7 @@ Features
    * - solve, status and beams reported (*Solve and result*)
      - ``adapt_time``, ``adapt_status_change``, ``adapt_leave_fault``,
        ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``,
-       ``adapt_meet_meta``
+       ``adapt_meet_meta``, ``adapt_hold_sweep``
    * - faults and fallback (*Faults and fallback*)
      - ``adapt_dead``, ``adapt_dead_first``, ``adapt_dead_last``,
        ``adapt_fallback_qw``, ``adapt_beam1_fault``, ``adapt_range_fault``,
@@ -849,6 +855,22 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
      - 1
      - WIN_INTERVAL writes behind the count, constraint RAM reads during copies,
        WIN_END and ENGINE_STATUS at their edges
+   * - ``adapt_hold_sweep``
+     - 1
+     - the engine hold forced for 1, 2 or 7 cycles at one point of the write
+       phase in each of 12 solves of both beams, with reads at the moved end
+       of the solve
+
+No port sequence can raise the weight bank's hold on the engine's writes while
+a beam that takes part is written, because such a beam is swapped only before
+its window-end beat or after its own last write. ``adapt_hold_sweep`` therefore
+forces the hold net between the weight bank and the solver from the testbench.
+A hold of beam b in a cycle with a write of beam b on the port keeps the whole
+write phase back by one cycle (*Weight solver*, section Schedule), and the
+checker moves the later writes, the solve end, SOLVE_CYCLES, the status cycles
+and the automatic swap with it. A
+held write phase cut by an abort or a clear of ADAPTIVE is not modelled and
+fails the check.
 
 ``adapt_pivot_last`` needs directed data because the plant model's only exact
 rank loss, a dead element, faults at the element's first index. Index 63 is
@@ -1332,12 +1354,18 @@ Figures measured by single tests on the present RTL:
    * - ``adapt_leave_fault``
      - 1,124 checks. Beam 1 swaps late to its fallback, SOLVE_STATUS reads 0,
        and BEAM1_FAULT and BEAM1_DISCARD stay clear
+   * - ``adapt_hold_sweep``
+     - 5,577 checks in 12 solves. SOLVE_CYCLES reads 13,232, 13,233, 13,235
+       and 13,238 after holds that move the write phase by 1, 2, 4 and 7
+       cycles, and 13,231 after the three holds that move nothing
 
 To show that the exact-cycle rules can fail, we ran altered copies of the
 adaptive checker and the streaming model on the logs of the tests that read
 each rule, each copy with one rule moved, mostly by one cycle. Every copy gave
 at least one miss except ARM_CANCEL one cycle early, which no read can reach.
-The copies are not kept.
+The copies are not kept. The log of ``adapt_hold_sweep`` gives 49 misses with
+its ``H`` records removed, 30 and 24 with each record moved one cycle earlier
+or later, and 14 with every record set for both beams.
 
 Faults found by these tests and since fixed:
 
@@ -1397,8 +1425,13 @@ Further limits:
   ``adapt_leave_fault``), the exact-cycle streaming model, the closed rules of
   the adaptive checker and the bound of 511 wait states. The 63 streaming runs
   were made with the exact-cycle model but before that bound.
-* The present adaptive checker has run on seed 1 of every adaptive test. The 24
-  runs on seed 2 last passed in the CI run, with the checker of that time.
+* The adaptive checker with the forced hold rule passed seed 1 of every
+  adaptive test on the RTL before the registered bank port of the write unit,
+  and printed the same report as the checker before it on the 52 logs without
+  a forced hold. On the RTL with the registered port it has run on
+  ``adapt_hold_sweep``, ``adapt_time``, ``adapt_meet_done_both`` and
+  ``adapt_clear_both``. The 24 runs on seed 2 last passed in the CI run, with
+  the checker of that time.
 * The adaptive checker holds an accepted shadow write only within a bound
   (``WAITS_MAX`` of the streaming model), because it does not model the shadow
   holds. Every other access class it holds to the exact cycle.
