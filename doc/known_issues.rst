@@ -211,7 +211,7 @@ Weaknesses
   ``a_t_read_one_beam``.
 * The CI time aim of half an hour is missed. This revision's ``.ci/run`` took
   3,728 s on 8 cores shared with three layouts, and the last run on a less
-  loaded machine took 1,832 s with 125 of the present 140 top-level runs.
+  loaded machine took 1,832 s with 125 of the present 141 top-level runs.
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).
@@ -231,6 +231,11 @@ Weaknesses
 * A restart after an abort is driven only with the abort in c + 1 and the
   restart in c + 4, with no lane gaps (``adapt_abort_restart``). Aborts later in
   the read-out are not driven.
+* Where a clear of ADAPTIVE ends a solve, the cycle in which SINGLE is first
+  taken is shown only to within three cycles, because the host's next access is
+  taken three cycles after the clear at the earliest. ``adapt_meet_meta`` takes
+  SINGLE in that third cycle. SOLVE_CYCLES and the shadow words pin the last
+  write of such a solve exactly.
 * The engine hold during a beam's writes is reached only by forcing it from the
   testbench (``adapt_hold_sweep``), with both beams taking part and on seed 1.
   A held write phase cut by an abort or a clear of ADAPTIVE is not modelled,
