@@ -530,6 +530,32 @@ def test_checker_rules(res):
         res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} after an abort in c + 500: "
                   f"0x{got:x}, expected 0x{want:x}")
 
+    # beam 1 leaving a solve of both beams around its own slot (Solve and result)
+    # leave, beam 1 weights, scale cycle, solve end, SOLVE_CYCLES, phase end
+    cases = [
+        (None, 64, c + 13231, c + 13231, 13231, c + 13234, "no beam leaves"),
+        (c + 13166, 0, None, c + 13166, 13165, c + 13170, "leave before the slot starts"),
+        (c + 13167, 1, None, c + 13167, 13167, c + 13171, "leave at the slot start"),
+        (c + 13229, 63, None, c + 13229, 13229, c + 13233, "leave at weight 62"),
+        (c + 13230, 64, None, c + 13230, 13230, c + 13234, "leave at weight 63"),
+        (c + 13231, 64, c + 13231, c + 13231, 13231, c + 13234, "leave at the scale write"),
+    ]
+    for leave, weights, scale, done, count, phase_end, what in cases:
+        solve = chk.Solve(1, 100, 0)
+        solve.end_cycle = c
+        solve.end_participants = (0, 1)
+        solve.participants = [0, 1]
+        if leave is not None:
+            solve.leaves[1] = leave
+        solve.schedule()
+        got = (len(solve.slots[1]["writes"]), solve.slots[1]["scale"], solve.done_cycle,
+               chk.solve_cycles(solve), solve.phase_end)
+        want = (weights, scale, done, count, phase_end)
+        res.check(got == want, f"beam 1 {what}: weights, scale, end, SOLVE_CYCLES and phase "
+                  f"end {got}, expected {want}")
+        res.check(solve.last_write(0) == c + 13165, f"beam 1 {what}: beam 0's last write in "
+                  f"c + {solve.last_write(0) - c}, expected c + 13165")
+
     # write phase behind a forced engine hold (Solve and result)
     c = 1000
     cases = [
@@ -561,6 +587,8 @@ def test_checker_rules(res):
         want = (delay, first0, first1, last)
         res.check(got == want, f"{what}: delay, first writes and last write {got}, expected "
                   f"{want}")
+        res.check(chk.solve_cycles(solve) == last, f"{what}: SOLVE_CYCLES "
+                  f"{chk.solve_cycles(solve)}, expected {last}")
         phase_end = solve.phase_end - c
         want_end = (13234 if len(beams) == 2 else 13170) + delay
         res.check(phase_end == want_end, f"{what}: write phase ends in c + {phase_end}, "
