@@ -20,6 +20,11 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros
 endif
 
+# Verilator groups its C++ files by the job count unless told not to. A build
+# with another -j, or with a one-line RTL change, would then miss the cache for
+# a whole group instead of one file.
+CACHE_VFLAGS := --output-groups 0
+
 TEST_TARGETS :=
 
 -include dv/tb/tests.mk
@@ -39,7 +44,12 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) -F $(RTL_F)
 	slang --top $(TOP) -F $(RTL_F)
 
-test: $(TEST_TARGETS)
+# The test targets run side by side, so that the unit tests' builds and their
+# few simulations overlap the top-level runs instead of following them. Each
+# target's output is printed in one piece when it ends, and every target runs
+# even after another has failed.
+test:
+	@$(MAKE) --no-print-directory -k -j $(words $(TEST_TARGETS)) --output-sync=target $(TEST_TARGETS)
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -94,6 +94,10 @@ marked decimal.
    * - ``O``
      - cycle, beam (decimal), ``tdata`` (16 digits), ``tuser``
      - every cycle in which that beam's ``tvalid`` is high
+   * - ``H``
+     - cycle, beams whose engine hold the testbench forces high (decimal, bit b
+       for beam b)
+     - every cycle of a forced hold (``adapt_hold_sweep``)
    * - ``M``
      - free text
      - a figure measured by the testbench
@@ -177,6 +181,8 @@ solve (``lcmv.py``). It checks:
   part, and so the adaptation time of at most 14,400 clocks
 * the shadow write schedule, the shadow words left by a clear of ADAPTIVE or an
   abort, and the beams reported in SOLVE_STATUS
+* the write phase behind a forced engine hold, from the ``H`` records (see
+  ``adapt_hold_sweep``)
 * SOLVE_STATUS, WIN_END, ENGINE_STATUS, BEAM_STATUS (LIVE, HOST_OWNS, AUTO,
   SHADOW_BUSY, COMMIT_BUSY) and every INT_STATUS and ELEM_SAT bit, each in every
   read, at the cycles of the specification
@@ -230,7 +236,7 @@ checkers. The mirror checkers are the concurrent forms of the formal properties
    * - ``ayb_wbank_chk``, ``ayb_wbank_mirror_chk``
      - ``ayb_wbank``
      - sample counter, swaps as scheduled, the live bank never written, shadow
-       ownership, ``tuser`` bank bits, the solver hold
+       ownership, ``tuser`` bank bits
    * - ``ayb_cfg_store_mirror_chk``
      - ``ayb_cfg_store``
      - pending and committed sets stable, commit copies, no read during the
@@ -291,22 +297,25 @@ The port checker sees only the ports.
 Running and judging tests
 -------------------------
 
-``make test`` runs the unit testbenches (``test-cov``, ``test-fp``,
-``test-solver``), the register header check (``header-check``), the model
-self-test (``test-model-adaptive``) and the top-level tests (``test-top``).
+``make test`` runs side by side the unit testbenches (``test-cov``,
+``test-fp``, ``test-solver``), the register header check (``header-check``), the
+model self-test (``test-model-adaptive``) and the top-level tests
+(``test-top``).
 
 ``make test-top`` builds the testbench once and hands every ``name:seed`` entry
 of ``TB_TESTS`` (``dv/tb/tests.mk``) to ``dv/tb/run_tests.py``. The runner
-simulates in parallel, checks each ``adapt_*`` log with the adaptive checker as
-soon as its simulation ends, and checks the other logs together with the
-streaming model, which counts the cover points over the whole set. A run fails
-when the simulation ends with an error (an assertion, the watchdog, a testbench
-``X`` record), when its log has no end record, or when its model finds a
-mismatch or compares nothing. The target fails if any run fails. Each run
-prints ``N passed, N failed``, the figures it measured and the range of wait
-states of every access class. A mismatch prints a short case with the beat, its
-positions and index, the bank tags and the expected and seen values. Misses are
-printed as a list.
+simulates in parallel, the streaming runs before the adaptive ones and the
+longest of each kind first, by the seconds that the last run in the build folder
+recorded, or else by ``dv/tb/run_seconds.txt``. A run in neither is started
+first. The runner checks each ``adapt_*`` log with the adaptive checker as soon
+as its simulation ends, and checks the other logs together with the streaming
+model, which counts the cover points over the whole set. A run fails when the
+simulation ends with an error (an assertion, the watchdog, a testbench ``X``
+record), when its log has no end record, or when its model finds a mismatch or
+compares nothing. The target fails if any run fails. Each run prints ``N passed,
+N failed``, the figures it measured and the range of wait states of every access
+class. A mismatch prints a short case with the beat, its positions and index,
+the bank tags and the expected and seen values. Misses are printed as a list.
 
 One run by hand::
 
@@ -446,7 +455,7 @@ Features
    * - shadow ownership and ADAPTIVE (*Ownership of the shadow*)
      - ``adaptive_rules``, ``adapt_arm_cancel``, ``adapt_meet_take``,
        ``adapt_meet_write``, ``adapt_meet_last``, ``adapt_clear_alone``,
-       ``adapt_clear_both``, ``adapt_clear_swap``
+       ``adapt_clear_both``, ``adapt_clear_swap``, ``adapt_meet_meta``
    * - windows, engine control and WIN_INTERVAL (*Windows and snapshots*)
      - ``int_engine``, ``adapt_meet_engine``, ``adapt_meet_control``,
        ``adapt_interval_behind``, ``adapt_abort_restart``, ``adapt_gap_mismatch``
@@ -458,14 +467,15 @@ Features
        ``adapt_commit_gap``, ``adapt_commit_point``, ``regs_refuse``
    * - solve, status and beams reported (*Solve and result*)
      - ``adapt_time``, ``adapt_status_change``, ``adapt_leave_fault``,
-       ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``
+       ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``,
+       ``adapt_meet_meta``, ``adapt_hold_sweep``
    * - faults and fallback (*Faults and fallback*)
      - ``adapt_dead``, ``adapt_dead_first``, ``adapt_dead_last``,
        ``adapt_fallback_qw``, ``adapt_beam1_fault``, ``adapt_range_fault``,
        ``adapt_pivot_last``, solver unit corner set
    * - abort (*Abort*)
      - ``adapt_abort``, ``abort_engine``, ``adapt_meet_abort_both``,
-       ``adapt_meet_done``, ``adapt_abort_restart``
+       ``adapt_meet_done``, ``adapt_abort_restart``, ``adapt_meet_meta``
    * - APB access and the register map (*APB access*, *Registers*)
      - ``regs_basic``, ``regs_map``, ``regs_strobe``, ``regs_strobe_qw``,
        ``regs_strobe_c``, ``regs_refuse``, ``regs_live``, ``scale_strobe``,
@@ -791,6 +801,13 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
    * - ``adapt_meet_point_both``
      - 1
      - commits at the end of a solve of both beams as a configuration point
+   * - ``adapt_meet_meta``
+     - 1
+     - both beams with swap offset 0, one request per solve: ADAPTIVE of beam 0
+       cleared around its scale write, of beam 1 before its slot, at its first
+       and last two weights and around its scale write, and ABORT around beam
+       1's scale write. SINGLE at the end of each solve, all four banks read
+       back
    * - ``adapt_pivot_last``
      - 1
      - directed lane data that faults first at pivot 63
@@ -841,6 +858,22 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
      - 1
      - WIN_INTERVAL writes behind the count, constraint RAM reads during copies,
        WIN_END and ENGINE_STATUS at their edges
+   * - ``adapt_hold_sweep``
+     - 1
+     - the engine hold forced for 1, 2 or 7 cycles at one point of the write
+       phase in each of 12 solves of both beams, with reads at the moved end
+       of the solve
+
+No port sequence can raise the weight bank's hold on the engine's writes while
+a beam that takes part is written, because such a beam is swapped only before
+its window-end beat or after its own last write. ``adapt_hold_sweep`` therefore
+forces the hold net between the weight bank and the solver from the testbench.
+A hold of beam b in a cycle with a write of beam b on the port keeps the whole
+write phase back by one cycle (*Weight solver*, section Schedule), and the
+checker moves the later writes, the solve end, SOLVE_CYCLES, the status cycles
+and the automatic swap with it. A
+held write phase cut by an abort or a clear of ADAPTIVE is not modelled and
+fails the check.
 
 ``adapt_pivot_last`` needs directed data because the plant model's only exact
 rank loss, a dead element, faults at the element's first index. Index 63 is
@@ -913,7 +946,13 @@ or in one beam's own solve, with clean solves after them.
 Every solve is checked against the bit-accurate model (status word, 64 weights
 and exponent of each beam, fallback to the committed quiescent set), and
 SOLVE_CYCLES against the specified value less the 12 clocks by which the
-testbench hands over earlier, plus the held cycles. A beam that solves is also
+testbench hands over earlier, plus the held cycles that the testbench's model
+of the bank port predicts for its holds. Its bank takes a write only while the
+beam is adaptive and its hold is low, and every beam taking part must take
+exactly 65 writes in order and one done pulse in the cycle after its scale. A
+beam made manual during its writes must keep exactly the words of the leave
+rules. The first run makes beam 0 manual at its weight 19 and at its last
+weight, and beam 1 at its first weight and at its weight 40. A beam that solves is also
 checked against SciPy and its constraints. Each corner case checks that the
 model still gives the pivot index and causes that the case was built for.
 
@@ -942,7 +981,7 @@ built in three ways:
    * - dead tap 0
      - zero loading
      - shared fault, pivot 0
-   * - dead tap 63, random holds on beam 1
+   * - dead tap 63, holds at the first words, the last weights and the scales
      - zero loading
      - shared fault, pivot 63
    * - K 4 on both beams after the fault at 63
@@ -997,8 +1036,11 @@ built in three ways:
      - window covariance for the second
      - cause 3 on beam 0, then a clean solve of beam 1
    * - growth block with beam 1 alone (K = 1 on row 31), then beam 0 alone
-     - random holds on beam 1 in the first
+     - holds at every word of beam 1 in the first
      - cause 3 on beam 1, then a clean solve of beam 0
+   * - beam 0 alone with holds at every word
+     - LOADING 2^20
+     - clean solve, 65 writes taken
 
 The float operators have their own testbench (``make test-fp``), described in
 *Weight solver arithmetic*, section Verification.
@@ -1090,6 +1132,49 @@ test-solver`` and in every top-level test. Each has a deliberate checker fault
 
 The last three groups are the lane model and the assumptions of the schedule
 proof (see *Formal verification*).
+
+Bank port checks
+~~~~~~~~~~~~~~~~
+
+The solver's port to the weight bank is registered, and a write waits on the
+port while the bank holds its beam. The solver checker holds the port to these
+rules in ``make test-solver`` and in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 46 10
+
+   * - property
+     - checker
+     - rule
+     - row
+   * - ``a_held_write_stays``, ``a_held_port_stable``
+     - solver
+     - a write held by the bank stays on the port, with beam, address, data and
+       TTD unchanged, until a cycle with the hold low
+     - A23, A24
+   * - ``a_weight_in_order``, ``a_scale_after_weights``
+     - solver
+     - a beam's taken writes are weight 0 to 63 in order and then its scale
+     - A25, A26
+   * - ``a_done_after_scale``, ``a_scale_gives_done``
+     - solver
+     - a done pulse comes exactly in the cycle after the bank takes a scale
+       write, for that beam
+     - A27, A28
+   * - ``a_no_write_after_leave``
+     - solver
+     - a beam writes nothing after a cycle in which it has left with a write on
+       the port
+     - none
+   * - ``a_beam0_writes_at_end``, ``a_beam1_writes_at_end``
+     - solver
+     - at the end of a write phase without an abort, a beam that still takes
+       part has taken 65 writes, and one that did not take part none
+     - none
+
+The last two groups need a beam to leave during the write phase, which only
+the top-level tests do, so they have no fault row.
 
 The faults are kept in ``dv/mutants/checker_faults.tsv`` in the format of the
 mutant table, never in the product. ``make mutants-checkers`` runs them outside
@@ -1239,7 +1324,10 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - ``make test-solver``
    * - checker faults
      - all 22 rows fire their assertion in the first failing cycle. The
-       baseline passed with 193 and 280 checks, and a row took 41 to 130 s
+       baseline passed with 193 and 280 checks, and a row took 41 to 130 s.
+       The six bank port rows (A23 to A28), added later, were run alone with
+       the runner's ``--table`` and ``--error-limit 500`` options, and each
+       fires its assertion in the first failing cycle (90 to 260 s a row)
      - ``make mutants-checkers``
    * - formal properties
      - all five groups proved
@@ -1348,12 +1436,18 @@ Figures measured by single tests on the present RTL:
    * - ``adapt_leave_fault``
      - 1,124 checks. Beam 1 swaps late to its fallback, SOLVE_STATUS reads 0,
        and BEAM1_FAULT and BEAM1_DISCARD stay clear
+   * - ``adapt_hold_sweep``
+     - 5,577 checks in 12 solves. SOLVE_CYCLES reads 13,232, 13,233, 13,235
+       and 13,238 after holds that move the write phase by 1, 2, 4 and 7
+       cycles, and 13,231 after the three holds that move nothing
 
 To show that the exact-cycle rules can fail, we ran altered copies of the
 adaptive checker and the streaming model on the logs of the tests that read
 each rule, each copy with one rule moved, mostly by one cycle. Every copy gave
 at least one miss except ARM_CANCEL one cycle early, which no read can reach.
-The copies are not kept.
+The copies are not kept. The log of ``adapt_hold_sweep`` gives 49 misses with
+its ``H`` records removed, 30 and 24 with each record moved one cycle earlier
+or later, and 14 with every record set for both beams.
 
 Faults found by these tests and since fixed:
 
@@ -1403,7 +1497,6 @@ here:
 * coverage types and the four solver branches not hit
 * the gate-level runs not made and the checkers dropped at gate level
 * header macros without a localparam
-* units without mutant rows
 
 Further limits:
 
@@ -1414,8 +1507,13 @@ Further limits:
   ``adapt_leave_fault``), the exact-cycle streaming model, the closed rules of
   the adaptive checker and the bound of 511 wait states. The 63 streaming runs
   were made with the exact-cycle model but before that bound.
-* The present adaptive checker has run on seed 1 of every adaptive test. The 24
-  runs on seed 2 last passed in the CI run, with the checker of that time.
+* The adaptive checker with the forced hold rule passed seed 1 of every
+  adaptive test on the RTL before the registered bank port of the write unit,
+  and printed the same report as the checker before it on the 52 logs without
+  a forced hold. On the RTL with the registered port it has run on
+  ``adapt_hold_sweep``, ``adapt_time``, ``adapt_meet_done_both`` and
+  ``adapt_clear_both``. The 24 runs on seed 2 last passed in the CI run, with
+  the checker of that time.
 * The adaptive checker holds an accepted shadow write only within a bound
   (``WAITS_MAX`` of the streaming model), because it does not model the shadow
   holds. Every other access class it holds to the exact cycle.

@@ -50,7 +50,7 @@ TB_TESTS += adapt_sinr3:2 adapt_time:2 adapt_kseq:2 adapt_fallback_qw:2 adapt_de
 # that the compile runs on every core.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ps/1ps --top-module ayb_tb -Irtl/include -Idv/tb -Wno-fatal \
-	--output-split 3000 --output-split-cfuncs 2000 \
+	--output-split 3000 --output-split-cfuncs 2000 $(CACHE_VFLAGS) \
 	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
 TEST_TARGETS += test-model-adaptive test-top
@@ -69,13 +69,18 @@ ADAPT_SEEDS = $(sort $(foreach entry,$(filter adapt_%,$(TB_TESTS)),$(lastword $(
 ADAPT_STAMPS = $(foreach seed,$(ADAPT_SEEDS),$(ADAPT_DIR)/seed$(seed)/adapt_i3.info)
 
 # Each run writes its own coverage data, and the record tells make coverage
-# which runs these are and whether they passed.
+# which runs these are and whether they passed. The runs start longest first, by
+# the seconds of the last run in this build folder or else by the committed
+# table, which is refreshed by copying the last run's seconds over it.
+TB_SECONDS := dv/tb/run_seconds.txt
+
 test-top: $(TB_BIN) $(ADAPT_STAMPS)
 	rm -rf $(TB_BUILD)/coverage $(TB_BUILD)/record.txt
 	mkdir -p $(TB_BUILD)/coverage
 	set -o pipefail; \
 	if $(PYTHON) -u dv/tb/run_tests.py --bin $(TB_BIN) --out $(TB_BUILD) --jobs $(TB_PAR) \
-		--adapt-dir $(ADAPT_DIR) \
+		--adapt-dir $(ADAPT_DIR) --seconds $(TB_SECONDS) --seconds $(TB_BUILD)/run_seconds.txt \
+		--record-seconds $(TB_BUILD)/run_seconds.txt \
 		--run-args '+verilator+coverage+file+$(TB_BUILD)/coverage/{name}_{seed}.dat $(TB_RUN_ARGS)' \
 		-v $(TB_TESTS) | tee $(TB_BUILD)/test-top.out; then result=ok; else result=failed; fi; \
 	printf 'test-top %s\ntests %s\n' $$result "$(strip $(TB_TESTS))" > $(TB_BUILD)/record.txt; \
@@ -107,6 +112,8 @@ TB_TESTS += adapt_gap_mismatch:1 adapt_meet_control:1 adapt_range_fault:1
 TB_TESTS += adapt_commit_bound:1 adapt_commit_gap:1 adapt_commit_point:1 adapt_status_edges:1
 TB_TESTS += adapt_interval_behind:1
 TB_TESTS += adapt_status_change:1 adapt_meet_solve_end_beam1:1 adapt_meet_done_beam1:1 int_edges:1
+TB_TESTS += adapt_meet_meta:1
+TB_TESTS += adapt_hold_sweep:1
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
