@@ -185,8 +185,10 @@ Weaknesses
   a restart after an abort and of the beams reported (``adapt_abort_restart``,
   ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
-  comes only from ``make test-soak``, which is run by hand outside CI. Its last
-  run covered every test but ``round_floor`` on seeds 1 to 10.
+  comes only from ``make test-soak``, which is run by hand outside CI. Every
+  test but ``round_floor`` has passed it on seeds 1 to 10, but all except
+  ``adapt_hold_sweep`` and ``adapt_meet_meta`` ran before the registered bank
+  port of the solver's write unit, and have not been soaked since.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
 * Four solver branches are not hit in ``make coverage`` (the write unit's

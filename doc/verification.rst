@@ -1360,27 +1360,42 @@ its stimulus from at least one of these. We left out ``round_floor`` alone,
 because its lane patterns and writes are fixed and its seed changes only the
 power-up state.
 
+The first run took the 83 tests of revision ``8f131c1``. The second took the
+two tests added since (``adapt_hold_sweep``, ``adapt_meet_meta``) on the
+revision that also brought the registered bank port of the solver's write unit.
+The 83 tests of the first run have not been soaked on that RTL.
+
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 20 40 40
 
    * - item
-     - result
+     - first run
+     - second run
    * - command
      - ``nice -n 15 make test-soak SOAK_SEEDS=10 TB_PAR=4 TB_JOBS=4
        SOAK_TESTS="..."``, with the 83 tests of the default list
+     - the same, with ``SOAK_TESTS="adapt_hold_sweep adapt_meet_meta"``
    * - revision
      - ``8f131c1``
+     - ``34985b3``
    * - tests and seeds
      - 83 tests (31 streaming, 52 adaptive), seeds 1 to 10
+     - 2 adaptive tests, seeds 1 to 10
    * - runs
      - 830 of 830 planned
+     - 20 of 20 planned
    * - passed
      - 830, with 14,225,035 checks and no ``KNOWN`` check
+     - 20, with 172,990 checks and no ``KNOWN`` check
    * - failed
      - none
+     - none
    * - wall time
-     - 2 h 4 min, four simulations at a time beside layout runs
+     - 2 h 4 min
+     - 12 min, of which 1.5 min made the scenarios of the 10 seeds
+
+Both ran four simulations at a time beside layout runs.
 
 Figures measured by single tests on the present RTL:
 
@@ -1483,7 +1498,8 @@ Limits and open checks
 *Known issues* (section Weaknesses) lists these limits, which are not repeated
 here:
 
-* the seeds that CI runs
+* the seeds that CI runs, and the tests not soaked since the write unit's
+  registered bank port
 * the engine outcomes and constraint RAM reads that the streaming model leaves
   open once the engine has run, and the bounds to which the testbench checks
   them
