@@ -114,18 +114,21 @@ Missed or unmeasured targets
        column buffers (425,156 cells), the eight lanes and the solver's own
        part (326,711 cells), and flattening the column buffers alone took
        3.8 GB, above the 5 GB that a gate-level build may use beside a layout
-       once the rest is added. Every solver part passes ``adapt_sinr1``
-       (9,578 checks) alone, from a netlist of the present RTL with the rest of
-       the solver in RTL (``make gate-test-solver-parts``), the eight
-       sequencers (one netlist per ``LANE``) and the solver's own logic (its
-       shell) included. The column buffers' build took 3.8 GB and 26 minutes.
+       once the rest is added. Every solver part passes ``adapt_sinr1`` alone,
+       from a netlist of its present RTL with the rest of the solver in RTL
+       (``make gate-test-solver-parts``), the eight sequencers (one netlist per
+       ``LANE``) and the solver's own logic (its shell) included. The write
+       unit and the control pass with 17,518 checks each in this revision, and
+       the other parts passed with 9,578 checks each before it. The column
+       buffers' build took 3.8 GB and 26 minutes.
    * - gate-level reset check of the whole solver
      - ``make gate-reset-ayb_solver`` has no result. A run with a 16 GB cap and
        no layout beside it was stopped by hand while Icarus Verilog was still
        compiling at 8.4 GB, so that it would end in time, and a
        stopped run is no pass. Every solver part passes alone (``make
        gate-reset-solver-parts``), the sequencers and the shell included, the
-       column buffers at 4.6 GB and the lanes at 4.3 GB.
+       column buffers at 4.6 GB and the lanes at 4.3 GB. The write unit and the
+       control were run again in this revision, the other parts before it.
    * - gate-level reset check of ingest and the covariance estimator
      - Not run again from this revision's netlists, because in Icarus Verilog
        they need about 8 and 6 GB (10 to 14 KB a cell), over the 5 GB cap. Both
@@ -169,6 +172,19 @@ Weaknesses
   stay, except in the run of the top's own netlist, where only the port checker
   stays and the reset mirror checker is dropped.
 * The combiner's tap products stay RTL in ``make gate-reset``.
+* Only the write unit and the control have run at gate level since this
+  revision's change to them. Every other gate-level result was taken with the
+  earlier RTL of those two parts beside the netlist, and the solver's other
+  parts with a testbench that made 9,578 checks in ``adapt_sinr1``, against
+  17,518 now.
+* ``adapt_sinr1`` never holds the engine's writes and keeps both beams in the
+  solve, so it does not reach the held write or the write dropped after a
+  beam's clear, which this revision changed. ``adapt_hold_sweep`` (holds
+  forced across the write phase) and ``adapt_clear_both`` (ADAPTIVE cleared
+  around a beam's last write) pass with either part's netlist, but they were
+  run by hand on the gate-level testbench and are not part of ``make
+  gate-test-solver-parts``. Whether ``adapt_clear_both`` puts a write on the
+  port in the cycle after the clear was not checked.
 * Apart from the column buffers and the lanes, the solver's parts (the
   sequencers and the shell included) run at gate level from netlists of their own
   synthesis runs, not from the solver's own part that ``make synth`` times.

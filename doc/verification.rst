@@ -1341,16 +1341,31 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
        *Mutation test* are those of an earlier full run
      - ``make mutants-ci``
    * - gate level, one test per netlist
-     - passes for the top's own logic, the register file, weight bank,
-       pre-steering, ingest, the combiner with all 256 tap products, the
-       covariance estimator and every solver part one at a time (``adapt_sinr1``,
-       9,578 checks each)
-     - ``make gate-test``, ``make gate-test-solver-parts``
+     - passes for the solver's write unit and control from netlists of this
+       revision's RTL (``adapt_sinr1``, 17,518 checks each). The other runs
+       were made before this revision's change to those two parts, which were
+       RTL beside them. They pass for the top's own logic, the register file,
+       weight bank, pre-steering, ingest, the combiner with all 256 tap
+       products, the covariance estimator and every other solver part one at a
+       time (``adapt_sinr1``, 9,578 checks each)
+     - ``make gate-test-ayb_solver_write``, ``make gate-test-ayb_solver_ctrl``,
+       ``make gate-test``, ``make gate-test-solver-parts``
+   * - gate level, write unit and control, further tests
+     - ``adapt_clear_both`` (3,785 checks) and ``adapt_hold_sweep`` (5,577
+       checks, SOLVE_CYCLES 13,232 to 13,238 after the holds) pass on seed 1
+       with either netlist in place of its RTL. They were run through
+       ``dv/tb/run_tests.py`` on the testbench that the gate-level target had
+       built
+     - ``make gate-test-ayb_solver_write``, ``make gate-test-ayb_solver_ctrl``
+       (build)
    * - gate level, control outputs after reset from unknown state
-     - known in all 75 checked cycles of every run: top, register file, weight
-       bank, pre-steering, the combiner with RTL tap products and every solver
-       part one at a time
-     - ``make gate-reset``, ``make gate-reset-solver-parts``
+     - known in all 75 checked cycles of the write unit's and the control's
+       runs from netlists of this revision's RTL, and of every earlier run,
+       made with the earlier write unit and control in RTL: top, register
+       file, weight bank, pre-steering, the combiner with RTL tap products and
+       every other solver part one at a time
+     - ``make gate-reset-ayb_solver_write``, ``make gate-reset-ayb_solver_ctrl``,
+       ``make gate-reset``, ``make gate-reset-solver-parts``
 
 Figures measured by single tests on the present RTL:
 
