@@ -111,8 +111,9 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` in this revision's run of ``.ci/run``, over the 139
-top-level runs and the three unit testbenches. It passed, with all 32 cover
+We ran ``make coverage`` in this revision's run of ``.ci/run``, over 140
+top-level runs (the whole list but ``adapt_meet_meta``, which joined it after
+that run) and the three unit testbenches. It passed, with all 32 cover
 points hit, and the table below is from that run.
 
 .. list-table::
@@ -155,19 +156,19 @@ points hit, and the table below is from that run.
      - 67 of 67
      - 100.0
    * - solver
-     - 1,735 of 1,735
+     - 1,752 of 1,752
      - 100.0
-     - 844 of 848
-     - 99.5
+     - 852 of 855
+     - 99.6
    * - wbank
      - 138 of 138
      - 100.0
      - 82 of 82
      - 100.0
    * - total
-     - 2,336 of 2,336
+     - 2,353 of 2,353
      - 100.0
-     - 1,140 of 1,144
+     - 1,148 of 1,151
      - 99.7
 
 ``ayb_top`` holds only instances and carries no point. Run after ``make test``,
@@ -184,12 +185,6 @@ Uncovered code
    * - code
      - what reaches it
      - test that would cover it
-   * - ``ayb_solver_write``, ``ST_META`` waiting on ``wb_sol_hold`` (1 branch)
-     - ``wb_sol_hold`` of the beam high in the cycle of its scale and TTD write.
-       The hold scenario of the solver unit testbench holds beam 1 at random and
-       missed that cycle
-     - solver unit testbench: hold beam 1 for a few cycles starting with the
-       cycle of its scale write, and expect the write after the hold
    * - ``ayb_solver_ctrl``, a window end while a solve is in flight (1 branch)
      - a window that ends before the previous solve has finished
      - none found. A window lasts at least 16,384 clocks after the previous

@@ -207,9 +207,8 @@ Weaknesses
 * ``make test-soak`` was last run when the suite had 45 tests. The 39 tests
   added since (``reset_first``, ``int_edges``, three ``meet_*`` tests and 34
   ``adapt_*`` tests) have run only on their CI seeds.
-* Four solver branches are not hit in ``make coverage`` (the write unit's
-  ``ST_META`` hold, the control's window end during a solve, and the sequencer's
-  ``SC_ROWS`` and ``SC_COL`` waits). The coverage notes give each with its
+* Three solver branches are not hit in ``make coverage`` (the control's window
+  end during a solve, and the sequencer's ``SC_ROWS`` and ``SC_COL`` waits). The coverage notes give each with its
   reason; none is excluded or shown unreachable.
 * The lane schedule proof's per-lane rules on T have no concurrent assertion of
   their own. Simulation checks only ``a_t_one_writer_per_row`` and
