@@ -51,7 +51,7 @@ simulation models, or by synthesis and layout where the row says so.
 | latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every output beat of every top-level test | `make test` (`test-top`) |
 | combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
 | adaptation time, window end to weights live | at most 14,400 clocks | 13,231 clocks in every solve with both beams (SOLVE_CYCLES 13,231, and 13,165 with beam 0 alone, as specified) | `make test` (`test-top`) |
-| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 312 solved beams of this revision's CI run | `make test` (`test-top`) |
+| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 336 solved beams of this revision's CI run | `make test` (`test-top`) |
 | constraint residual | at most 2^(E - 8) | within it for every beam of every solve | `make test` (`test-top`) |
 | solved weights | bit-exact to the solver model | bit-exact in every solve | `make test` (`test-top`, `test-solver`) |
 | covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
@@ -59,7 +59,8 @@ simulation models, or by synthesis and layout where the row says so.
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
 | solver checker assertions | each can fire | 28 of 28 deliberate checker faults fire their named assertion in the first failing cycle (row A15 together with `a_command_when_quiet`; the bank port rows A23 to A28 in a run of their own) | `make mutants-checkers` |
-| mutants | killed or proved equivalent | see `doc/mutants.rst` | `make mutants-ci` |
+| mutants | killed or proved equivalent | 37 of 39 rows killed and 2 proved equivalent in this revision's CI run, see `doc/mutants.rst` | `make mutants-ci` |
+| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 850 of 850 runs pass; 830 of them ran on the revision before the write unit's registered bank port, see `doc/verification.rst` | `make test-soak SOAK_SEEDS=10` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.0 million cells, 289,564 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
@@ -164,23 +165,24 @@ source file, `make coverage` runs the tests first. The mutant rows run side by
 side, one on each core with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
-This revision's run of `.ci/run`, in a clean clone with an empty HOME on the
-8-core machine while three layouts ran beside it (about 12 of the 8 cores and
-all of the memory in use), took 3,728 s from the first target to the summary,
-not counting the package installs before it, and passed every target. The
-machine's load inflates the wall times, and to a smaller degree the CPU times,
-by an amount that was not measured. The last full run on a machine shared only
-with a gate-level build took 1,832 s, with 125 top-level runs.
+This revision's run of `.ci/run` ran on commit 328431b, in a clean clone with an
+empty HOME on the 8-core machine, while three layouts, a ten-seed soak and two
+helpers' builds ran beside it (a load average of 15 to 24). It took 3,049 s from
+the first target to the summary, not counting the package installs before it,
+and passed every target. The load inflates the wall times by an amount that was
+not measured. After that commit, `adapt_meet_meta` joined the top-level list
+(it passed alone on the final commit) and only documents changed. The half-hour
+aim on 8 cores is not shown by this loaded run (see the known issues).
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 14 s | 13 s |
-| `make test` (139 top-level runs) | 1,689 s | 4,422 s |
-| `make elab` | 50 s | 53 s |
-| `make coverage` after `make test` | 10 s | 8 s |
-| `make formal` | 98 s | 101 s |
-| `make mutants-ci` | 1,867 s | 6,040 s |
-| total | 3,728 s | 10,637 s |
+| `make lint` | 12 s | 11 s |
+| `make test` (140 top-level runs) | 1,295 s | 3,302 s |
+| `make elab` | 29 s | 32 s |
+| `make coverage` after `make test` | 5 s | 5 s |
+| `make formal` | 59 s | 79 s |
+| `make mutants-ci` (39 rows) | 1,649 s | 5,811 s |
+| total | 3,049 s | 9,240 s |
 
 ## Repository layout
 
