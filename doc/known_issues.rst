@@ -221,7 +221,7 @@ Weaknesses
   longest runs first, formal groups and test targets side by side) were timed
   only on single rows and reduced runs. Four top-level mutant rows (M11, M16,
   M33 and M40) change the model's main header and so still recompile every file
-  (1,170 to 1,242 s each in this run).
+  (568 to 1,242 s each in this run).
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).
