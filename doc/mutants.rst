@@ -214,9 +214,9 @@ assertions, killed 28 of the 30 rows and proved M21 and M24 equivalent, with no
 row left unexplained. The new assertions stop M03 (``a_command_when_quiet``)
 and M07 (``a_a_nxt_read_not_pivot``) in the solver unit testbench.
 
-This revision's ``.ci/run``, in a clean clone with the present tests and
-checkers, gave the same result: 28 of 30 rows killed, M21 and M24 proved
-equivalent, none left unexplained.
+The run of ``.ci/run`` before the write unit's change, in a clean clone, gave
+the same result: 28 of 30 rows killed, M21 and M24 proved equivalent, none left
+unexplained.
 
 The solver's write unit has since registered its port to the weight bank, and
 the hold no longer gates the state machine's writes. The line of M02 (that gate
@@ -264,6 +264,10 @@ output, so the beam overflow bits of INT_STATUS are set where the model expects
 none. M41 swaps the local and the forwarded read data and fires
 ``a_fetch_data``, the formal mirror checker's assertion on forwarded read data.
 The combiner and pre-steering rows now run in ``make mutants-ci`` as well.
+
+This revision's ``.ci/run``, in a clean clone, ran all 39 rows in
+``make mutants-ci``: 37 were killed by their named tests, M21 and M24 were proved
+equivalent again by ``zero_operand.eqy``, and none was left unexplained.
 
 The result column below quotes the first failure of the run in which each row
 was first killed. M03, M07 and M20 now stop first on the assertions named above.
