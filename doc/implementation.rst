@@ -291,15 +291,15 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=4 IN_W=38"``
    * - combiner
-     - first adder tree level, ``COUNT=128 IN_W=33`` (b)
-     - 30,404
-     - missed after two attempts, best +1,015 ps setup and no hold violation after global routing
-     - 
-     - 
-     - 
-     - no
-     - 
-     - ``make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=128 IN_W=33"``
+     - first adder tree level ``ayb_cmb_add_level``, ``COUNT=32 IN_W=33`` (b)
+     - 7,604
+     - +1,139
+     - +65
+     - +1,506
+     - +21
+     - yes
+     - 0
+     - ``make pnr PNR_TOP=ayb_cmb_add_level PNR_PARAMS="COUNT=32 IN_W=33"``
    * - combiner
      - output rounding ``ayb_cmb_round``
      - 798
@@ -496,10 +496,10 @@ the present configuration and SDC. The notes mark rows that are not:
 
 - (a) Flattened in synthesis, so the tree levels fed only by zero leaves fold
   away and the layout holds the tree's pipeline registers but not its adders.
-- (b) Hold repair met the 25 ps margin after the clock tree with 17,280
-  buffers, and global routing finished without overflow. Detailed routing was
-  killed by the out-of-memory killer at 7.2 GB and, resumed from global routing,
-  again at 13.2 GB in its first iteration.
+- (b) A quarter of the level's 128 adders, with 1,601 ports on a die at 8%
+  utilization. Hold repair after the clock tree inserted 3,255 buffers. The
+  full-size level (``COUNT=128 IN_W=33``, 30,404 cells) missed after two
+  attempts, because its detailed routing did not fit in memory.
 - (c) Its own logic, outside its float operators and RAMs, stays above the
   40,000-cell limit, so it is not laid out and stands with its synthesis timing
   (``make synth``, which maps the Gram unit with its ten float operators, 94,705
@@ -594,6 +594,20 @@ reference pin at both corners after routing.
      - +1,747
      - +21
      - +26
+   * - ``ayb_cmb_add_level`` ``COUNT=32 IN_W=33``
+     - WC
+     - 155 to 168
+     - +1,139
+     - +1,593
+     - +65
+     - +89
+   * - ``ayb_cmb_add_level`` ``COUNT=32 IN_W=33``
+     - BC
+     - 98 to 107
+     - +1,506
+     - +1,719
+     - +21
+     - +27
    * - ``ayb_cmb_round``
      - WC
      - 79 to 86
@@ -803,8 +817,9 @@ combiner lane and 8.0 GB for the weight bank (about 2 hours each with two
 threads), and more than 13 GB for the first adder tree level and 15.2 GB for
 the write unit at 2% utilization, both killed there by the out-of-memory killer.
 With two threads, it took 6.4 GB and 81 minutes for the ingest alignment line,
-9.4 GB and 100 minutes for the pivot from its blocks, and 1.4 GB and 7 minutes
-for the converter block. The covariance estimator's run reached 20.6 GB with
+9.4 GB and 100 minutes for the pivot from its blocks, 7.3 GB and 25 minutes
+for the first adder tree level at ``COUNT=32``, and 2.2, 1.7 and 1.4 GB and 8,
+4 and 3 minutes for the multiplier, adder and converter blocks. The covariance estimator's run reached 20.6 GB with
 four threads in its first pass.
 
 Before the port delays took the reference pin, a port's 20 ps minimum delay

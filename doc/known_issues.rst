@@ -32,9 +32,10 @@ Missed or unmeasured targets
        confirms the figures, because they carry no wires, no clock tree and no
        reset tree.
    * - layout of the combiner
-     - Laid out in parts. One lane at ``NUM_DOF=1``, the last adder tree level
-       (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout is
-       flattened, so it holds the tree's registers but not its adders. The
+     - Laid out in parts. One lane at ``NUM_DOF=1``, the first adder tree level
+       at a quarter of its size (``COUNT=32 IN_W=33``, 7,604 cells), the last
+       level (``COUNT=4 IN_W=38``) and the output rounding pass. The lane layout
+       is flattened, so it holds the tree's registers but not its adders. The
        first tree level at full size (``make pnr PNR_TOP=ayb_cmb_add_level
        PNR_PARAMS="COUNT=128 IN_W=33"``, 30,404 cells) misses after two
        attempts. Every one of its 2,176 flops is loaded straight from an input

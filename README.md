@@ -85,7 +85,7 @@ at WC and BC (`make pnr`).
 | register file | whole | pass |
 | pre-steering | `NUM_ELEM=1` | pass |
 | element ingest | calibration multiplier and alignment line, each whole | pass |
-| combiner | lane at `NUM_DOF=1`, last adder tree level, output rounding | pass |
+| combiner | lane at `NUM_DOF=1`, first adder tree level at `COUNT=32`, last adder tree level, output rounding | pass |
 | combiner | first adder tree level at full size | missed after two attempts (detailed routing out of memory) |
 | weight bank | `NUM_DOF=8` | pass |
 | covariance estimator | MAC and window control as blocks | pass |
