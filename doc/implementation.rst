@@ -412,8 +412,8 @@ repeated sub-modules and its control part where one slice is over the limit.
      - ``make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
      - write unit ``ayb_solver_write`` (f)
-     - 17,855
-     - missed on its one attempt, detailed routing killed for memory at 15.2 GB; best -88 ps setup and +25 ps hold after global routing
+     - 17,024
+     - second attempt running in detailed routing when this revision's results were taken, +1,168 ps setup at WC and hold repaired to the 25 ps margin after global routing
      - 
      - 
      - 
@@ -431,9 +431,9 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_solver_pivot PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
-     - back substitution from float blocks
+     - back substitution from float blocks (g)
      - 17,658
-     - first attempt failed in pin placement at 40% utilization; second, at 13%, not run
+     - second attempt running when this revision's results were taken, +664 ps setup at WC and hold repaired to the 25 ps margin after global routing
      - 
      - 
      - 
@@ -441,15 +441,25 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 
      - ``make pnr PNR_TOP=ayb_solver_back PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
-     - reciprocal square root, lane (``TAG_W=13``) from float blocks
-     - 2,057, 25,046
+     - lane ``ayb_solver_lane``, ``TAG_W=13``, from float blocks (h)
+     - 25,046
+     - running in detailed routing when this revision's results were taken, +316 ps setup at WC and hold repaired to the 25 ps margin after global routing
+     - 
+     - 
+     - 
+     - no
+     - 
+     - ``make pnr PNR_TOP=ayb_solver_lane PNR_PARAMS="TAG_W=13" PNR_MACROS="ayb_fp_mul ayb_fp_add"``
+   * - weight solver
+     - reciprocal square root ``ayb_fp_rsqrt`` from float blocks (i)
+     - 2,057
      - not run
      - 
      - 
      - 
      - no
      - 
-     - ``make pnr PNR_TOP=<part> PNR_MACROS="ayb_fp_mul ayb_fp_add"``
+     - ``make pnr PNR_TOP=ayb_fp_rsqrt PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
      - configuration store ``ayb_cfg_store`` (c)
      - 57,159
@@ -471,7 +481,7 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 
      - ``make synth SYNTH_TOP=ayb_solver_gram``
    * - weight solver
-     - load from multiplier, adder and fixed-to-float converter blocks
+     - load from multiplier, adder and fixed-to-float converter blocks (i)
      - 11,967
      - not run
      - 
@@ -522,19 +532,32 @@ the present configuration and SDC. The notes mark rows that are not:
   to be made.
 - (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
-- (f) Laid out at 2% utilization, where the 308 um die held every pin, before
-  the bank port was registered. Its path from ``buf_t1`` to ``sol_wb_wdata`` then
-  had no register, so the port delays left it 894 ps and it needed 983 ps. The
-  second attempt, with the present setting (15%, pins on every track of M4, M5
-  and M7), was also of the unregistered port and was running when this
-  revision's results were taken. With the registered port, ``make synth
-  SYNTH_TOP=ayb_solver_write`` maps the unit to 17,024 cells (451 flops) with
+- (f) From this revision's RTL, in which every signal of the bank port comes
+  from a flop, at 15% utilization with its 8,591 pins on every track of M4, M5
+  and M7 (113 um die). Hold repair after the clock tree inserted 1,222
+  buffers, and global routing finished with no overflow. ``make synth
+  SYNTH_TOP=ayb_solver_write`` maps this RTL to 17,024 cells (451 flops) with
   +1,441 ps of setup slack at the slow corner before placement, and no output
-  port is reached from an input port without a register.
+  port is reached from an input port without a register. The first attempt,
+  on the earlier RTL (17,855 cells) at 2% utilization, left -88 ps after
+  global routing on the path from ``buf_t1`` to ``sol_wb_wdata``, which had no
+  register, and its detailed routing was killed by the out-of-memory killer at
+  15.2 GB.
+- (g) Second attempt, at 13% utilization (271 um die), where pin placement
+  placed all 10,468 pins. Hold repair after the clock tree inserted 566
+  buffers, and global routing finished with no overflow. The first attempt
+  failed in pin placement at 40%.
+- (h) Hold repair after the clock tree inserted 11,099 buffers, and global
+  routing finished with no overflow. Detailed routing left 5,021 violations
+  after its first pass (81 minutes with two threads) and 344 after its second
+  (43 minutes), at a peak of 16.0 GB.
+- (i) Not started. Three layouts ran at once, and the lane's detailed routing
+  took 16.0 GB of the machine's 24 GB, so there was no room for another parent
+  of float blocks that could finish before this revision's results were taken.
 
-Cells of a part laid out from blocks count its own logic only. The pending rows
-(not run) are the next layouts to run, and ``doc/known_issues.rst`` gives each
-miss and its best figure.
+Cells of a part laid out from blocks count its own logic only. The rows still
+running or not run are the next layouts to finish, and ``doc/known_issues.rst``
+gives each miss and its best figure.
 
 The port paths of this revision's layouts are below. The insertion delay is the
 clock's arrival at the reference pin, read back from the fastest and the slowest
@@ -820,7 +843,9 @@ With two threads, it took 6.4 GB and 81 minutes for the ingest alignment line,
 9.4 GB and 100 minutes for the pivot from its blocks, 7.3 GB and 25 minutes
 for the first adder tree level at ``COUNT=32``, and 2.2, 1.7 and 1.4 GB and 8,
 4 and 3 minutes for the multiplier, adder and converter blocks. The covariance estimator's run reached 20.6 GB with
-four threads in its first pass.
+four threads in its first pass. The lane from its
+blocks reached 16.0 GB in the first two passes of its detailed routing (81 and
+43 minutes with two threads).
 
 Before the port delays took the reference pin, a port's 20 ps minimum delay
 started at the ideal clock edge while the flops it loads saw the tree's whole

@@ -85,19 +85,28 @@ Missed or unmeasured targets
        2 um the macro placer left channels of rows about 1.4 um wide that
        detailed placement could not legalize. Back substitution from its
        multiplier blocks (17,658 cells, 10,468 ports) failed its first attempt
-       in pin placement at 40% utilization, and its second, at the 13% that a
-       pin placement check showed its pins need, has not been run.
-       The write unit (17,855 cells, 8,591 ports) missed its first attempt: at
-       2% utilization its 308 um die held every pin, global routing finished
-       with no overflow, +25 ps of hold and one setup violation of -88 ps on an
-       unregistered port-to-port path, and detailed routing
-       was killed by the out-of-memory killer at 15.2 GB. Its second attempt, at
-       15% with pins on every track of M4, M5 and M7 (114 um die), was running
-       when this revision's results were taken.
+       in pin placement at 40% utilization. Its second, at 13% (a 271 um die),
+       placed every pin and was running when this revision's results were
+       taken. Global routing left no overflow, +664 ps of setup slack at WC and
+       hold at the 25 ps margin.
+       The write unit's first attempt, on the earlier RTL whose bank port had no
+       register (17,855 cells, 8,591 ports), left -88 ps after global routing on
+       that port path and was killed by the out-of-memory killer in detailed
+       routing at 15.2 GB, at 2% utilization on a 308 um die. Its second, on this
+       revision's RTL with the registered port (17,024 cells), at 15% with pins
+       on every track of M4, M5 and M7 (113 um die), was in detailed routing when
+       this revision's results were taken. Global routing left no overflow,
+       +1,168 ps of setup slack at WC and hold at the 25 ps margin.
+       The lane at ``TAG_W=13`` from blocks (25,046 cells of its own, with 8
+       float blocks and 2 RAM macros) was running too. Global routing left no
+       overflow, +316 ps of setup slack at WC and hold at the 25 ps margin.
+       Detailed routing left 5,021 violations after its first pass and 344
+       after its second, at a peak of 16.0 GB.
        The load from its multiplier, adder and converter blocks (11,967 cells of
-       its own), the reciprocal square root from blocks (2,057 cells of its own)
-       and the lane at ``TAG_W=13`` from blocks (25,046 cells of its own, with 8
-       float blocks and 2 RAM macros) have not been laid out. A check of the load
+       its own) and the reciprocal square root from blocks (2,057 cells of its
+       own) have not been laid out, because three layouts were running and the
+       lane's detailed routing took 16.0 GB, which left no memory for another
+       parent. A check of the load
        from its blocks went through detailed placement at the 40% default (a
        214 um die, 7,810 pins on 8,840 slots), and one of the reciprocal square
        root from its six multiplier and two adder blocks through pin placement. The pivot's detailed routing
