@@ -443,12 +443,12 @@ repeated sub-modules and its control part where one slice is over the limit.
    * - weight solver
      - lane ``ayb_solver_lane``, ``TAG_W=13``, from float blocks (h)
      - 25,046
-     - running in detailed routing when this revision's results were taken, +316 ps setup at WC and hold repaired to the 25 ps margin after global routing
-     - 
-     - 
-     - 
-     - no
-     - 
+     - +338
+     - +84
+     - +1,122
+     - +19
+     - yes
+     - 0
      - ``make pnr PNR_TOP=ayb_solver_lane PNR_PARAMS="TAG_W=13" PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
      - reciprocal square root ``ayb_fp_rsqrt`` from float blocks (i)
@@ -547,12 +547,11 @@ the present configuration and SDC. The notes mark rows that are not:
   placed all 10,468 pins. Hold repair after the clock tree inserted 566
   buffers, and global routing finished with no overflow. The first attempt
   failed in pin placement at 40%.
-- (h) Hold repair after the clock tree inserted 11,099 buffers, and global
-  routing finished with no overflow. Detailed routing left 5,021 violations
-  after its first pass (81 minutes with two threads) and 344 after its second
-  (43 minutes), at a peak of 16.0 GB.
+- (h) With its 8 float blocks and 2 RAM macros on a 197 um die. Hold repair
+  after the clock tree inserted 11,099 buffers. Detailed routing took five
+  passes (5,021, 344, 101, 1 and 0 violations).
 - (i) Not started. Three layouts ran at once, and the lane's detailed routing
-  took 16.0 GB of the machine's 24 GB, so there was no room for another parent
+  took 16.3 GB of the machine's 24 GB, so there was no room for another parent
   of float blocks that could finish before this revision's results were taken.
 
 Cells of a part laid out from blocks count its own logic only. The rows still
@@ -813,6 +812,20 @@ reference pin at both corners after routing.
      - +1,738
      - +9
      - +29
+   * - ``ayb_solver_lane`` ``TAG_W=13`` from blocks
+     - WC
+     - 308 to 325
+     - +338
+     - +1,549
+     - +84
+     - +86
+   * - ``ayb_solver_lane`` ``TAG_W=13`` from blocks
+     - BC
+     - 186 to 198
+     - +1,122
+     - +1,558
+     - +19
+     - +24
    * - ``ayb_fp_from_fixed`` block
      - WC
      - 107 to 123
@@ -844,8 +857,7 @@ With two threads, it took 6.4 GB and 81 minutes for the ingest alignment line,
 for the first adder tree level at ``COUNT=32``, and 2.2, 1.7 and 1.4 GB and 8,
 4 and 3 minutes for the multiplier, adder and converter blocks. The covariance estimator's run reached 20.6 GB with
 four threads in its first pass. The lane from its
-blocks reached 16.0 GB in the first two passes of its detailed routing (81 and
-43 minutes with two threads).
+blocks took 16.3 GB and 2 hours 38 minutes with two threads.
 
 Before the port delays took the reference pin, a port's 20 ps minimum delay
 started at the ideal clock edge while the flops it loads saw the tree's whole

@@ -97,15 +97,12 @@ Missed or unmeasured targets
        on every track of M4, M5 and M7 (113 um die), was in detailed routing when
        this revision's results were taken. Global routing left no overflow,
        +1,168 ps of setup slack at WC and hold at the 25 ps margin.
-       The lane at ``TAG_W=13`` from blocks (25,046 cells of its own, with 8
-       float blocks and 2 RAM macros) was running too. Global routing left no
-       overflow, +316 ps of setup slack at WC and hold at the 25 ps margin.
-       Detailed routing left 5,021 violations after its first pass and 344
-       after its second, at a peak of 16.0 GB.
+       The lane at ``TAG_W=13`` passes from its 8 float blocks and 2 RAM
+       macros (25,046 cells of its own).
        The load from its multiplier, adder and converter blocks (11,967 cells of
        its own) and the reciprocal square root from blocks (2,057 cells of its
        own) have not been laid out, because three layouts were running and the
-       lane's detailed routing took 16.0 GB, which left no memory for another
+       lane's detailed routing took 16.3 GB, which left no memory for another
        parent. A check of the load
        from its blocks went through detailed placement at the 40% default (a
        214 um die, 7,810 pins on 8,840 slots), and one of the reciprocal square
