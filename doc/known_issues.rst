@@ -86,16 +86,18 @@ Missed or unmeasured targets
        detailed placement could not legalize. Back substitution from its
        multiplier blocks (17,658 cells, 10,468 ports) failed its first attempt
        in pin placement at 40% utilization. Its second, at 13% (a 271 um die),
-       placed every pin and was running when this revision's results were
-       taken. Global routing left no overflow, +664 ps of setup slack at WC and
+       placed every pin and was still in detailed routing when this revision's
+       results were taken, so it ended without a result and is not counted as
+       an attempt. Global routing left no overflow, +664 ps of setup slack at WC and
        hold at the 25 ps margin.
        The write unit's first attempt, on the earlier RTL whose bank port had no
        register (17,855 cells, 8,591 ports), left -88 ps after global routing on
        that port path and was killed by the out-of-memory killer in detailed
        routing at 15.2 GB, at 2% utilization on a 308 um die. Its second, on this
        revision's RTL with the registered port (17,024 cells), at 15% with pins
-       on every track of M4, M5 and M7 (113 um die), was in detailed routing when
-       this revision's results were taken. Global routing left no overflow,
+       on every track of M4, M5 and M7 (113 um die), was still in detailed
+       routing when this revision's results were taken, so it ended without a
+       result and is not counted as an attempt. Global routing left no overflow,
        +1,168 ps of setup slack at WC and hold at the 25 ps margin.
        The lane at ``TAG_W=13`` passes from its 8 float blocks and 2 RAM
        macros (25,046 cells of its own).
