@@ -413,7 +413,7 @@ repeated sub-modules and its control part where one slice is over the limit.
    * - weight solver
      - write unit ``ayb_solver_write`` (f)
      - 17,024
-     - run on the registered port stopped in detailed routing by the end of the working session, no result and not counted as an attempt, +1,168 ps setup at WC and hold repaired to the 25 ps margin after global routing
+     - run on the registered port stopped in detailed routing before a result, not counted as an attempt, +1,168 ps setup at WC and hold repaired to the 25 ps margin after global routing
      - 
      - 
      - 
@@ -433,7 +433,7 @@ repeated sub-modules and its control part where one slice is over the limit.
    * - weight solver
      - back substitution from float blocks (g)
      - 17,658
-     - second run stopped in detailed routing by the end of the working session, no result and not counted as an attempt, +664 ps setup at WC and hold repaired to the 25 ps margin after global routing
+     - second run stopped in detailed routing before a result, not counted as an attempt, +664 ps setup at WC and hold repaired to the 25 ps margin after global routing
      - 
      - 
      - 
