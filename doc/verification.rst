@@ -1378,7 +1378,17 @@ power-up state.
 The first run took the 83 tests of revision ``8f131c1``. The second took the
 two tests added since (``adapt_hold_sweep``, ``adapt_meet_meta``) on the
 revision that also brought the registered bank port of the solver's write unit.
-The 83 tests of the first run have not been soaked on that RTL.
+Of the 83 tests of the first run, only the 13 adaptive tests that meet the
+write phase (``adapt_meet_done_both``, ``adapt_meet_abort_both``,
+``adapt_meet_point_both``, ``adapt_clear_both``, ``adapt_clear_alone``,
+``adapt_clear_swap``, ``adapt_gap_clear``, ``adapt_gap_late``,
+``adapt_leave_fault``, ``adapt_meet_solve_end_beam1``,
+``adapt_meet_done_beam1``, ``adapt_time`` and ``adapt_sinr1``) were soaked again
+on that RTL, on seeds 3 to 10 beside the CI seeds 1 and 2, in a third run
+(``nice -n 10 make test-soak SOAK_FIRST=3 SOAK_SEEDS=8 TB_PAR=3 TB_JOBS=3
+SOAK_TESTS="..."`` on revision ``6decfa3``). All 104 runs passed, with 926,256
+checks and no ``KNOWN`` check, in about 40 minutes. The other 70 tests have not
+been soaked on that RTL.
 
 .. list-table::
    :header-rows: 1

@@ -60,7 +60,7 @@ simulation models, or by synthesis and layout where the row says so.
 | solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
 | solver checker assertions | each can fire | 28 of 28 deliberate checker faults fire their named assertion in the first failing cycle (row A15 together with `a_command_when_quiet`; the bank port rows A23 to A28 in a run of their own) | `make mutants-checkers` |
 | mutants | killed or proved equivalent | 37 of 39 rows killed and 2 proved equivalent in this revision's CI run, see `doc/mutants.rst` | `make mutants-ci` |
-| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 850 of 850 runs pass; 830 of them ran on the revision before the write unit's registered bank port, see `doc/verification.rst` | `make test-soak SOAK_SEEDS=10` |
+| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 850 of 850 runs pass, 830 of them on the revision before the write unit's registered bank port; 104 of 104 reruns of 13 write-phase tests on seeds 3 to 10 pass on the present RTL, see `doc/verification.rst` | `make test-soak SOAK_SEEDS=10` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.0 million cells, 289,564 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
