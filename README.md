@@ -168,7 +168,7 @@ folder under `build/` with the test builds.
 
 This revision's run of `.ci/run` ran on commit 328431b, in a clean clone with an
 empty HOME on the 8-core machine, while three layouts, a ten-seed soak and two
-helpers' builds ran beside it (a load average of 15 to 24). It took 3,049 s from
+other test builds ran beside it (a load average of 15 to 24). It took 3,049 s from
 the first target to the summary, not counting the package installs before it,
 and passed every target. The load inflates the wall times by an amount that was
 not measured. After that commit, `adapt_meet_meta` joined the top-level list
