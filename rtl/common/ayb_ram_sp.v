@@ -1,4 +1,4 @@
-// One-port RAM wrapper with one clock of read latency and no write mask.
+// One-port RAM wrapper: read data valid in the cycle after the read only, no write mask.
 module ayb_ram_sp #(
     parameter integer DEPTH = 64,
     parameter integer ADDR_W = 6,

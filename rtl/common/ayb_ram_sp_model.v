@@ -14,14 +14,19 @@ module ayb_ram_sp_model #(
 
   reg [DATA_W-1:0] mem[0:DEPTH-1];
 
-  // A write cycle leaves the read data unchanged
+  // READ PORT AS THE MACROS
+  // Every enabled cycle loads the read data, a write cycle with the addressed
+  // word as it was before the write, and a cycle without ce makes it unknown.
+  // A unit that used the read data later than the cycle after its read would
+  // see the change here.
   always @(posedge clk) begin
     if (ce) begin
+      rdata <= mem[addr];
       if (we) begin
         mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
       end
+    end else begin
+      rdata <= {DATA_W{1'bx}};
     end
   end
 

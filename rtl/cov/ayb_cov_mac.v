@@ -10,7 +10,7 @@ module ayb_cov_mac (
     input  wire        cov_hi_load_p4,
     input  wire        cov_fresh_p3,
     input  wire        cov_fresh_p4,
-    input  wire [95:0] cov_old_word,       // stored entry, held in p3 and p4
+    input  wire [95:0] cov_old_word,       // stored entry, valid in p3 only
     output wire [95:0] cov_sum_p5
 );
 
@@ -93,10 +93,22 @@ module ayb_cov_mac (
     end
   end
 
+  // STORED HIGH HALVES
+  // The RAM port takes the write-back of the previous row in p3, which changes
+  // its read data, so the high halves are kept here for p4.
+  reg [HI_W-1:0] cov_stored_re_hi_p4;
+  reg [HI_W-1:0] cov_stored_im_hi_p4;
+
+  always @(posedge clk) begin
+    if (cov_lo_load_p3) begin
+      cov_stored_re_hi_p4 <= cov_old_word[AYB_ACC_W-1:LO_W];
+      cov_stored_im_hi_p4 <= cov_old_word[2*AYB_ACC_W-1:AYB_ACC_W+LO_W];
+    end
+  end
+
   // ACCUMULATE, HIGH HALF
-  wire [HI_W-1:0] cov_old_re_hi = cov_fresh_p4 ? {HI_W{1'b0}} : cov_old_word[AYB_ACC_W-1:LO_W];
-  wire [HI_W-1:0] cov_old_im_hi = cov_fresh_p4 ? {HI_W{1'b0}} :
-      cov_old_word[2*AYB_ACC_W-1:AYB_ACC_W+LO_W];
+  wire [HI_W-1:0] cov_old_re_hi = cov_fresh_p4 ? {HI_W{1'b0}} : cov_stored_re_hi_p4;
+  wire [HI_W-1:0] cov_old_im_hi = cov_fresh_p4 ? {HI_W{1'b0}} : cov_stored_im_hi_p4;
   wire [HI_W-1:0] cov_pair_re_hi = {
     {(HI_W - PAIR_HI_W) {cov_pair_re_p3[PAIR_W-1]}}, cov_pair_re_p3[PAIR_W-1:LO_W]
   };
