@@ -262,7 +262,10 @@ window end, so a counter preset does not move it. If the last shadow write of th
 result completes in or before the cycle in which that sample's beat is on the
 ports, the swap takes effect exactly there (lane 1 if the offset is odd).
 Otherwise it takes effect at lane 0 of the first valid beat on the ports in the
-cycle of that write or later, and BEAMb_LATE is set.
+cycle of that write or later, and BEAMb_LATE is set. With SWAP_OFFSET = 0 the new
+weights are live from the beat of the last shadow write. A larger offset is the
+host's choice, and with gaps in the stream it can put the swap later than 14,400
+clocks after the window end.
 
 Ownership of the shadow
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -290,14 +293,14 @@ Ownership of the shadow
   (``AYB_STG_MUL``). A write to the shadow (by host or engine) is held off until
   then. For the host this shows as wait states. If the swap sample's beat is on
   the ports in cycle c, a shadow write taken in cycle c + 1 or earlier lands in
-  the bank that goes live, and a later one is held, taken no earlier than cycle
+  the bank that goes live and is used from the swap sample on, and a later one is held, taken no earlier than cycle
   c + 9 and completes no earlier than cycle c + 10. SHADOW_BUSY is high in cycles
   c + 2 to c + 8.
 * The engine's writes are never held in practice. A beam that takes part in a
   solve made its last swap at most 14,400 valid beats after the previous window
   end, and the window of this solve ends at least 16,320 valid beats after that
   window end. An adaptive beam cannot be armed, and a manual swap made before
-  ADAPTIVE was set is over long before the write phase, which starts 13,101
+  ADAPTIVE was set is over long before the write phase, which starts 13,613
   cycles after the window end. The hold of an engine write can therefore be
   reached only from inside the block (see *Weight solver*).
 * The live bank can never be written. LIVE_W, LIVE_SCALE and LIVE_TTD read it.
@@ -471,7 +474,9 @@ The transaction-level model reproduces it bit for bit.
 
 Every solved weight vector meets its constraints within the tolerance
 ``|c_j^H w - f_j| <= 2^(E - 8)`` for every j < K, with w the real weight values of
-the 16-bit result.
+the 16-bit result. The engine checks every beam's 16-bit result against it
+exactly before the write phase, and a beam that misses it falls back with cause 5
+(see *Faults and fallback*).
 
 The settings of a solve are taken at fixed cycles after its window-end beat. If
 that beat is on the lane ports in cycle c:
@@ -523,8 +528,8 @@ ADAPTIVE is cleared after the window end and before the cycle in which the
 status is taken reads cause 0 and sets no BEAMb_FAULT, even when part or all of
 its result, a quiescent fallback included, was written and swapped. A clear taken
 in that cycle or later leaves its cause as it was. For example, with both beams
-taking part the write phase ends in c + 13,234, so a clear of beam 0 taken in
-c + 13,233 gives cause 0 and one taken in c + 13,234 keeps cause 2 of a Gram
+taking part the write phase ends in c + 13,746, so a clear of beam 0 taken in
+c + 13,745 gives cause 0 and one taken in c + 13,746 keeps cause 2 of a Gram
 fault. SHARED_FAULT, NONFINITE, the failing pivot and SOLVE_FAULT describe the
 shared factorization and do not depend on either set.
 
@@ -543,20 +548,20 @@ no beam leaves gives exactly the value of its set:
    * - beams taking part
      - SOLVE_CYCLES
    * - 0 and 1
-     - 13,231
+     - 13,743
    * - 0
-     - 13,165
+     - 13,677
    * - 1
-     - 13,167
+     - 13,679
    * - none
-     - 13,106
+     - 13,618
 
-The engine writes the shadows in a write phase that starts in cycle c + 13,101,
+The engine writes the shadows in a write phase that starts in cycle c + 13,613,
 with the window-end beat in cycle c. The phase gives each beam a slot, beam 0
 first. Beam 1's slot starts in the cycle after the last cycle of beam 0's slot,
 and the phase ends two cycles after the last cycle of beam 1's slot. Each write
 fills one shadow word in one cycle, and a read of the shadow taken in the cycle
-after the write returns the new word. If beam b's slot starts in cycle S:
+after the write returns the new word, and one taken in the cycle of the write the old word. If beam b's slot starts in cycle S:
 
 .. list-table::
    :header-rows: 1
@@ -577,19 +582,19 @@ after the write returns the new word. If beam b's slot starts in cycle S:
      - none
      - S + 1
 
-When no beam leaves, beam 0's slot runs from c + 13,101 to c + 13,166, and beam
-1's slot starts in c + 13,167, or in c + 13,103 if beam 0 does not take part.
-The last shadow write of beam 0 is then in c + 13,165, and that of beam 1 in
-c + 13,231 with beam 0 and in c + 13,167 alone. The write phase ends in
-c + 13,234 with both beams, c + 13,170 with one of them and c + 13,106 with
+When no beam leaves, beam 0's slot runs from c + 13,613 to c + 13,678, and beam
+1's slot starts in c + 13,679, or in c + 13,615 if beam 0 does not take part.
+The last shadow write of beam 0 is then in c + 13,677, and that of beam 1 in
+c + 13,743 with beam 0 and in c + 13,679 alone. The write phase ends in
+c + 13,746 with both beams, c + 13,682 with one of them and c + 13,618 with
 none. These last writes are the cycles at which the automatic swap rule compares
 the scheduled sample with the last write.
 
 A beam that leaves during the write phase shortens it, and beam 1's writes move
-earlier. For example, if ADAPTIVE of beam 0 is cleared in cycle c + 13,120, beam
-0 keeps the new weights 0 to 19, its slot ends in c + 13,122, beam 1 writes its
-weights from c + 13,123 and its scale in c + 13,187, and SOLVE_CYCLES reads
-13,187. A swap holds the shadow writes of its beam for a few cycles, but a beam
+earlier. For example, if ADAPTIVE of beam 0 is cleared in cycle c + 13,632, beam
+0 keeps the new weights 0 to 19, its slot ends in c + 13,634, beam 1 writes its
+weights from c + 13,635 and its scale in c + 13,699, and SOLVE_CYCLES reads
+13,699. A swap holds the shadow writes of its beam for a few cycles, but a beam
 that takes part is swapped only before the window-end beat or after its own last
 write. None of its writes is held, so the schedule is exact.
 
@@ -606,8 +611,9 @@ Faults and fallback
   value of the shared factorization is not finite, which includes the reciprocal
   of a zero pivot.
 * A fault in beam b's own constraint solve, back substitution or normalization
-  (a Gram pivot that is not positive, a non-finite value, or an exponent outside
-  -32..31 or SH - E outside 0..47) falls back for beam b alone. If beam b is
+  (a Gram pivot that is not positive, a non-finite value, an exponent outside
+  -32..31 or SH - E outside 0..47, or a 16-bit result that misses the constraint
+  tolerance of *Solve and result*) falls back for beam b alone. If beam b is
   reported, BEAMb_FAULT is set with its cause.
 * A dead element with zero loading gives an exactly zero pivot and so falls back
   deterministically.
@@ -696,7 +702,7 @@ write or of a request means its cycle t.
   shadow of a beam is held in cycles s + 2 to s + 8 after a swap of that beam
   whose swap sample's beat is on the lane ports in cycle s (see *Ownership of the
   shadow*), which is when SHADOW_BUSY reads high. A write taken in cycle s + 1 or
-  earlier lands in the bank that goes live. A held write is taken in the first
+  earlier lands in the bank that goes live and is used from the swap sample on. A held write is taken in the first
   cycle after the hold, which is s + 9 unless a later swap of the beam extends
   the hold. A write waits at most 8 wait states for one swap. It can wait for two,
   and then takes up to 13, only when the host armed the second swap in the cycle
@@ -782,7 +788,8 @@ Global block
      - 0
      - RUN [0]; SINGLE [1] and ABORT [2] act on writing 1 and read as 0.
        Writing RUN = 0 while RUN is 1 acts as ABORT; writing RUN = 0 while RUN is
-       0 has no effect
+       0 has no effect. A write that sets ABORT and RUN together aborts and starts
+       no window, and RUN reads 1.
    * - 0x00C
      - ENGINE_STATUS
      - RO
@@ -858,7 +865,8 @@ Global block
        and result*)
 
 Beam fault causes: 0 none, 1 shared fault, 2 Gram pivot, 3 non-finite value,
-4 exponent or shift out of range.
+4 exponent or shift out of range, 5 constraint tolerance missed. A beam has the
+first of these that applies.
 
 The fields of ENGINE_STATUS read 1 in the cycles below, counted in the cycles in
 which the reads are taken. The start beat of a window is on the lane ports in

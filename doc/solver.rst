@@ -211,6 +211,28 @@ interface specification, real value W 2^(E - 15)).
 The bank receives the 64 weights {W_im, W_re}, the scale {SH, E} and the committed
 TTD of the beam.
 
+Constraint check
+----------------
+
+Rounding in the solve can leave a result that misses its constraints, for
+example when two constraint columns are dependent, so the Gram pivot is small
+but positive, or when a window of very low power flushes products of T to zero.
+The 16-bit result of every beam is therefore checked against the tolerance of
+the interface specification before it is written. The check uses the committed
+integers of the beam, C[i][k] (Q1.15) and f[k] (Q2.14), the converted weights W[i]
+as the bank receives them (a saturated part as 32767) and E. For every k < K:
+
+1. P[k] = sum over i of conj(C[i][k]) W[i], exact. That is
+   P_re = sum of (C_re W_re + C_im W_im) and P_im = sum of (C_re W_im - C_im W_re),
+   which fit in 39-bit two's complement.
+2. d[k] = P[k] 2^15 - f[k] 2^(31 - E), exact, for each part.
+3. The beam has a constraint fault when re(d[k])^2 + im(d[k])^2 > 2^74.
+
+Because c_k^H w - f_k = d[k] 2^(E - 45), the test is exactly
+``|c_k^H w - f_k| <= 2^(E - 8)`` on the real weight values. Columns k >= K are
+not checked. A beam with a range fault is not checked, because its E has no
+meaning for the bank.
+
 Faults and fallback
 -------------------
 
@@ -240,13 +262,14 @@ Outcomes:
   because no beam faulted on its own.
 * Beam fault: for a beam without a shared fault, the cause is 2 if a Gram pivot
   was not good, otherwise 3 if a result of that beam was non-finite, otherwise 4
-  for a range fault. SOLVE_STATUS.BEAMb_FAULT and INT_STATUS.BEAMb_FAULT are set,
+  for a range fault, otherwise 5 for a constraint fault. SOLVE_STATUS.BEAMb_FAULT and INT_STATUS.BEAMb_FAULT are set,
   and only that beam falls back.
 * Fallback: the beam's committed quiescent weights, {SH, Eq} and TTD are written
   into its shadow in place of the solution.
 
-A solve that faults runs the same schedule as one that does not, so SOLVE_CYCLES
-does not change. A dead element with zero loading gives D[j] = 0 exactly at its
+A solve that faults runs the same schedule as one that does not, and every beam
+runs the constraint check whether or not it takes part or has faulted, so
+SOLVE_CYCLES does not change. A dead element with zero loading gives D[j] = 0 exactly at its
 first index and faults deterministically. Note that such a pivot also sets
 NONFINITE, because RSQ of zero is not finite.
 
@@ -366,12 +389,22 @@ clocks after the window-end pulse:
    * - back substitution
      - 10,900
      - 2,050
-   * - normalization and bank writes
+   * - normalization, constraint check and bank writes
      - 12,950
-     - 270
+     - 782
    * - last bank write
-     - 13,219
+     - 13,731
      -
+
+Before the first bank write, the write unit runs one pass of 320 clocks for each
+beam, beam 0 first, whether or not the beam takes part. In clocks 0 to 255 of a
+pass it reads the committed C of the beam from the configuration store, one word
+per clock in column order (C[i][k] in clock 64 k + i), and in clocks 256 to 319
+the 64 quiescent words. Column 0 arrives while the weights are converted, so
+each W[i] meets C[i][0] as it leaves the converter and the later columns take it
+from the weight store. The check of a beam therefore ends while its quiescent
+words are read, and the write sequence picks the solved or the quiescent words
+of each beam once its pass is over.
 
 The bank receives the 64 weights and then the scale of beam 0, then those of beam
 1. A beam that does not take part is passed over in two clocks, and a write waits
@@ -392,7 +425,7 @@ the following cycle, so its slot still ends two cycles after the clear. A beam
 that no longer takes part when its first word is due keeps the two-cycle slot.
 
 In the unit testbench SOLVE_CYCLES is
-therefore 13,219 when both beams take part, 66 less with beam 0 alone, 64 less
+therefore 13,731 when both beams take part, 66 less with beam 0 alone, 64 less
 with beam 1 alone and 125 less with none, plus one for every held cycle. It does
 not depend on the data or on a fault.
 
@@ -400,7 +433,7 @@ Everything after the read-out starts runs on the solver's own schedule, so the
 only phase that the solver does not set is the wait for the estimator. The
 estimator hands a window over exactly 140 clocks after the window-end pulse, 12
 more than the unit testbench, which gives the values of the interface
-specification (13,231, 13,165, 13,167 and 13,106). Its last pass waits up to one
+specification (13,743, 13,677, 13,679 and 13,618). Its last pass waits up to one
 clock for a read slot of the one-port RAM, and a pass that did not wait hands
 over one clock after its last write-back, so the slot parity at the window end
 does not reach the count. ``test-solver`` checks every solve, holds included,
