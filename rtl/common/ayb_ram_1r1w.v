@@ -1,4 +1,4 @@
-// Register-file wrapper with one read port and one write port, one clock of read latency.
+// Register-file wrapper, one read and one write port: read data valid in the cycle after the read only.
 module ayb_ram_1r1w #(
     parameter integer DEPTH = 128,
     parameter integer ADDR_W = 7,

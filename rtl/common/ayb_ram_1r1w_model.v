@@ -15,13 +15,17 @@ module ayb_ram_1r1w_model #(
 
   reg [DATA_W-1:0] mem[0:DEPTH-1];
 
-  // A read of the word written in the same cycle returns the old word
+  // A read of the word written in the same cycle returns the old word. A cycle
+  // without a read makes the read data unknown, as on the macros, so a unit that
+  // used it later than the cycle after its read would see the change here.
   always @(posedge clk) begin
     if (we) begin
       mem[waddr] <= wdata;
     end
     if (re) begin
       rdata <= mem[raddr];
+    end else begin
+      rdata <= {DATA_W{1'bx}};
     end
   end
 
