@@ -225,7 +225,9 @@ as the bank receives them (a saturated part as 32767) and E. For every k < K:
 1. P[k] = sum over i of conj(C[i][k]) W[i], exact. That is
    P_re = sum of (C_re W_re + C_im W_im) and P_im = sum of (C_re W_im - C_im W_re),
    which fit in 39-bit two's complement.
-2. d[k] = P[k] 2^15 - f[k] 2^(31 - E), exact, for each part.
+2. d[k] = P[k] 2^15 - f[k] 2^(31 - E), exact, for each part. A part of d needs
+   up to 80 bits (f[k] 2^63 at E = -32), but a part above 2^37 in magnitude
+   faults on its own, so it can be limited to 2^37 + 1 before it is squared.
 3. The beam has a constraint fault when re(d[k])^2 + im(d[k])^2 > 2^74.
 
 Because c_k^H w - f_k = d[k] 2^(E - 45), the test is exactly
@@ -320,7 +322,8 @@ Participation, abort and status
   in the cycle in which the status is taken, the registered ADAPTIVE bit
   included. A beam that left before that cycle therefore reads cause 0 and sets
   no BEAMb_FAULT, even if its fallback was written and swapped, while the fallback
-  itself was decided when the back substitution ended.
+  itself was decided when the back substitution ended, or for a constraint
+  fault when the beam's pass of the write unit ended.
 * ENGINE_STATUS.SOLVE is high from the window-end pulse to the cycle before the
   last bank write, and SINGLE is taken again from that write on.
   ENGINE_STATUS.WRITE is high while the solver writes shadows.
@@ -525,7 +528,9 @@ double-precision LCMV solution (``scipy.linalg.cho_factor`` and ``cho_solve``).
 
 The cases are: K = 1 and 4, K = 2, 3 and 1 after K = 4, two and three interferers,
 zero loading, a full-scale interferer, a dead element with zero loading (shared
-fault at pivot 20), either beam manual, no adaptive beam, a shift out of range, an abort in the
+fault at pivot 20), either beam manual, no adaptive beam, a shift out of range,
+dependent constraint columns and a window of almost no power (both give a
+constraint fault or a Gram pivot fault, as the model says), an abort in the
 factorization and a reset in the back substitution, each followed by a clean
 solve, and holds of the bank. The holds are random on both beams in one solve,
 and in two more they rise and fall at every word of one beam, 0 to 63 and the
