@@ -14,7 +14,7 @@ module fakeregfile_128x64 (
   reg [63:0] mem[0:127];
 
   // Same behaviour as the RTL model: a read of the word written in the same cycle
-  // returns the old word
+  // returns the old word, and a cycle without a read makes the read data unknown
   always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
@@ -24,6 +24,8 @@ module fakeregfile_128x64 (
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= {64{1'bx}};
     end
   end
 
