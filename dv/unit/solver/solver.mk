@@ -10,7 +10,7 @@ test-solver:
 	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage*.dat
 	mkdir -p $(SOLVER_BUILD)
 	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) $(CACHE_VFLAGS) \
-	  -Wno-fatal -Wno-lint -Wno-style \
+	  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
 	  --top-module tb_solver --Mdir $(SOLVER_BUILD)/obj_dir -o tb_solver \
 	  +incdir+rtl/include -F rtl/common/common.f \
 	  -F rtl/solver/solver.f dv/checkers/ayb_solver_chk.sv dv/unit/solver/tb_solver.sv
