@@ -43,7 +43,8 @@ Verilator places a point on every procedural block and on every arm of an
 The points of all instances of a module, including the replicas of a generate
 loop, are merged, so a line is hit when any instance reached it. A continuous
 assignment without a conditional operator carries no point. The ASAP7 macro
-branch of the RAM wrappers is not compiled for simulation, so it is not measured,
+branch of the RAM wrappers is compiled only in a testbench build with
+``TB_MACROS=1``, which ``make coverage`` does not read, so it is not measured,
 while the behavioural RAM models are. Toggle and expression coverage are not collected.
 
 The report reads the merged data file directly. A line that it cannot parse, a

@@ -53,6 +53,14 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --x-assign unique --x-init
 	--output-split 3000 --output-split-cfuncs 2000 $(CACHE_VFLAGS) \
 	-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
+# With TB_MACROS=1 the RAM wrappers take the ASAP7 macros, simulated by their
+# models in dv/gate. Such a build needs a BUILD folder of its own.
+ifeq ($(TB_MACROS),1)
+TB_SOURCES := dv/tb/ayb_tb_pkg.sv $(TB_CHECKERS) dv/gate/fakeram7_64x256.v \
+	dv/gate/fakeram7_256x32.v dv/gate/fakeregfile_128x64.v dv/tb/ayb_tb.sv
+TB_VFLAGS += +define+AYB_ASAP7_MACROS
+endif
+
 TEST_TARGETS += test-model-adaptive test-top
 
 .PHONY: test-top tb-build test-model-adaptive
