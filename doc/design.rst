@@ -174,6 +174,52 @@ phase, so neither it nor a unit sees the access again. No path runs from an APB
 input to an APB output, and the weight bank's 256-word read mux ends in a flop
 inside the weight bank.
 
+RAMs
+----
+
+Every RAM is an instance of one of two wrappers. ``ayb_ram_sp`` has one port
+and no write mask, and ``ayb_ram_1r1w`` has one read and one write port. With
+``AYB_ASAP7_MACROS`` defined, as in synthesis, a wrapper of a macro's shape
+instantiates that macro, and a wrapper of any other shape stays a flop array.
+
+A wrapper guarantees its read data only in the cycle after the read, that is
+after a cycle with ``ce`` high (one port) or ``re`` high (1R1W). A unit that
+needs the word later keeps it in a flop of its own. Note that the one-port
+macros load their read data in every enabled cycle, so a write on the port
+also replaces the word of an earlier read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 22 34
+
+   * - instance
+     - shape and macro
+     - read
+     - read data used in the next cycle by
+   * - ``ayb_cov``, ``g_ram[0..12].u_ram``
+     - one port, 64 x 256, ``fakeram7_64x256``
+     - an accumulator row in p2 of a pass, and a row in the cycle after a read-out
+       request
+     - the MACs in p3, which add the low halves and keep the high halves in
+       flops for p4, and the solver's read-out in the ``cov_rd_valid`` cycle
+   * - ``ayb_cfg_store``, ``u_pend_c`` of each beam
+     - one port, 256 x 32, ``fakeram7_256x32``
+     - a CFG_C read taken from the host port, and each step of a commit copy
+     - the PRDATA register of ``ayb_regs``, and the copy's write into
+       ``u_cmt_c``
+   * - ``ayb_cfg_store``, ``u_cmt_c`` of each beam
+     - one port, 256 x 32, ``fakeram7_256x32``
+     - an engine read (``cfg_rd_en``) of a constraint entry
+     - the ``cfg_rd_data`` register
+   * - ``ayb_solver_lane``, ``u_bank`` (two per lane)
+     - 1R1W, 128 x 64, ``fakeregfile_128x64``
+     - an issue with ``op_ram_rd``
+     - the lane's ``ayb_fp_cmsub`` operands
+   * - ``ayb_solver_lane``, ``u_rhs``
+     - 1R1W, 64 x 64, flops
+     - an issue with ``op_rhs_rd``
+     - the lane's ``ayb_fp_cmsub`` operands
+
 Adaptation budget
 -----------------
 

@@ -64,6 +64,38 @@ as a poll that must end. Anything it measures goes to the log with
 ``measure``. An ``always`` block, or a variable that one reads, is declared in
 ``ayb_tb.sv``.
 
+RAM models
+~~~~~~~~~~
+
+Every testbench that holds a RAM compiles the behavioural models of the RAM
+wrappers. They change the word that a unit sees if it uses read data later
+than the rule of *Ayacucho-ABF design notes*, section RAMs, allows:
+
+* The one-port model loads its read data in every cycle with ``ce`` high, in a
+  write cycle with the addressed word from before the write, and makes it
+  unknown in a cycle with ``ce`` low.
+* The 1R1W model makes its read data unknown in a cycle with ``re`` low. A read
+  of the word written in the same cycle returns the old word.
+
+Under ``--x-assign unique`` Verilator gives the unknown word of each model
+instance a pattern that is fixed at start-up, random under
+``+verilator+rand+reset+2`` and zero without it. The top-level tests,
+``test-cov`` and the corner run of ``test-solver`` therefore see a random word,
+and the first run of ``test-solver`` sees zero.
+
+``make test-top TB_MACROS=1 BUILD=<folder>`` builds the testbench with
+``AYB_ASAP7_MACROS`` and the macro models of ``dv/gate``, so the wrappers' macro
+branches are simulated. The two one-port macro models instantiate the one-port
+model, and the register-file macro model reads in the same way as the 1R1W
+model. The gate-level tests use the same macro models for the macros of a
+netlist.
+
+We checked that the models catch a late use. With the covariance MAC adding the
+stored high halves straight from the RAM output in p4, one cycle after the port
+took a write-back, ``test-cov`` fails 683 of its 1,452 checks and
+``adapt_sinr1`` seed 1 fails. There SOLVE_STATUS reads 0x00113D09 instead of zero,
+and 1,702 output samples of each beam differ from the solved banks.
+
 Port log
 ~~~~~~~~
 
@@ -1322,6 +1354,13 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
    * - solver unit test
      - 193 and 280 checks pass in the two runs, none fail
      - ``make test-solver``
+   * - RAM read-data rule
+     - with the RAM models of this revision, ``test-cov`` passes 1,452
+       checks, ``test-solver`` 314 and 338, and ``adapt_sinr1``,
+       ``adapt_fallback_qw``, ``regs_strobe_c`` and ``adapt_commit_rules``
+       pass on seed 1. ``adapt_sinr1`` seed 1 also passes with ``TB_MACROS=1``
+       (17,518 checks)
+     - ``make test-cov``, ``make test-solver``, ``make test-top`` entries
    * - checker faults
      - all 22 rows fire their assertion in the first failing cycle. The
        baseline passed with 193 and 280 checks, and a row took 41 to 130 s.
