@@ -221,8 +221,8 @@ module ayb_cov #(
   // ROW READ AND WRITE-BACK
   // A row is read when its second product leaves the combine stage (p2) and
   // written back in p5, three clocks later. The low halves are added in p3
-  // and the high halves in p4, both straight from the RAM output, which
-  // still holds the row in p4 because the write slot in p3 leaves it alone.
+  // straight from the RAM output. The write slot in p3 changes that output, so
+  // each MAC keeps the high halves in a register for p4.
   wire                 cov_first_load_p2 = cov_valid_p2 & ~cov_phase_p2[0];
   wire                 cov_pass_rd_p2 = cov_valid_p2 & cov_phase_p2[0];
   wire [AYB_DOF_W-1:0] cov_row_p2 = cov_phase_p2[PHASE_W-1:1];
