@@ -301,6 +301,65 @@ task automatic test_swap_manual();
   rd_only(AYB_REG_INT_STATUS);
 endtask
 
+// SWAP OF A DISABLED BEAM, THEN AN ARM PENDING ACROSS ITS ENABLE
+task automatic read_counter(output longint unsigned index);
+  logic [31:0] low, high;
+  rd(AYB_REG_COUNTER_LO, low);
+  rd(AYB_REG_COUNTER_HI, high);
+  index = {16'h0, high[15:0], low};
+endtask
+
+task automatic test_swap_disabled_arm();
+  longint unsigned index;
+  longint arm_cycle;
+  longint taken;
+  source_kind = SRC_RANDOM;
+  random_bits = 15;
+  gap_permille = 0;
+  mismatch_permille = 0;
+  random_ingest(20);
+  load_shadow(1, 14, 18, 1'b1);
+  stream_on = 1'b1;
+  tick(10);
+
+  // first swap while beam 1 is disabled
+  read_counter(index);
+  arm(1, index + 40);
+  arm_cycle = apb_done_cycle;
+  wait_index(index + 40);
+
+  // part of the bank that came back from live
+  wr(beam_addr(1, AYB_BEAM_SHADOW_SCALE), scale_for(17));
+  for (int i = 0; i < 8; i++)
+    wr(beam_addr(1, AYB_BEAM_SHADOW_W + 16'(4 * (8 * i + rng.range(0, 7)))), random_weight(14));
+  if (cycle < arm_cycle + 50) tick(int'(arm_cycle + 50 - cycle));
+
+  // second arm, odd on odd seeds, fires after the enable
+  read_counter(index);
+  index += (seed % 2 != 0) ? 64'd81 : 64'd80;
+  arm(1, index);
+  tick(20);
+  enable_beam(1, 1'b1);
+  if (index <= last_index + 2) fail("beam 1 enabled after its second swap beat");
+  measure($sformatf("second swap %0d samples after the enable", index - last_index));
+  wait_index(index + 2);
+  tick(40);
+  rd_only(beam_addr(1, AYB_BEAM_STATUS));
+
+  // a swap while disabled, then one on lane 1 of the first enabled beat
+  enable_beam(1, 1'b0);
+  arm(1, tb_count + 30);
+  wait_index(tb_count + 40);
+  meet_ref_last_beat();
+  taken = cycle + 12;
+  index = meet_index_at(taken) + 1;
+  arm(1, index);
+  meet_write(taken, beam_addr(1, AYB_BEAM_CTRL), 32'h1);
+  tick(40);
+  rd_only(beam_addr(1, AYB_BEAM_STATUS));
+  rd_only(AYB_REG_INT_STATUS);
+endtask
+
 // ONE BEAM RECONFIGURED WHILE THE OTHER STREAMS
 task automatic test_beam_reconfig();
   source_kind = SRC_PLANT;
@@ -573,6 +632,7 @@ task automatic run_test(string name);
     "random_config": test_random_config();
     "delay_max": test_delay_max();
     "swap_manual": test_swap_manual();
+    "swap_disabled_arm": test_swap_disabled_arm();
     "beam_reconfig": test_beam_reconfig();
     "saturation": test_saturation();
     "gaps_mismatch": test_gaps_mismatch();
