@@ -275,9 +275,13 @@ The port checker sees only the ports.
    * - ``a_zero_idle``
      - ``tdata`` and ``tuser`` are zero while ``tvalid`` is low
    * - ``a_bank_change``
-     - for a beam that has not been made adaptive, the ``tuser`` bank bit
-       changes at most once per beat and only after an accepted arm taken at
-       least 18 cycles earlier
+     - for a beam that has not been made adaptive, every change of the
+       ``tuser`` bank bit between two output samples needs an accepted arm of
+       its own, taken at least 18 cycles earlier. Swaps on the valid beats of
+       a disabled beam are not seen, so each change shown uses up one arm and
+       at most one arm is carried past an output beat, because only one can
+       be pending. The bit changes at most once per beat, or twice (before
+       lane 0 and at lane 1) in the first beat after such hidden beats
    * - ``a_reset_quiet``
      - PREADY, ``irq`` and both ``tvalid`` are low while the block is in reset,
        including the cycle between the two release edges

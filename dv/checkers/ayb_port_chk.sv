@@ -107,38 +107,51 @@ module ayb_port_chk (
       end
     end
 
-    // expected output valid, one bit per clock of latency
+    // expected output valid and hidden beats, one bit per clock of latency
     logic [AYB_LATENCY-1:0] expect_q;
+    logic [AYB_LATENCY-1:0] hidden_q;  // valid beats while disabled
     logic [AYB_LATENCY-1:0] arm_q;
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         expect_q <= '0;
+        hidden_q <= '0;
         arm_q <= '0;
       end else if (!chk_active) begin
         expect_q <= '0;
+        hidden_q <= '0;
         arm_q <= '0;
       end else begin
         expect_q <= {expect_q[AYB_LATENCY-2:0], chk_beat_q && enable_now};
+        hidden_q <= {hidden_q[AYB_LATENCY-2:0], chk_beat_q && !enable_now};
         arm_q <= {arm_q[AYB_LATENCY-2:0], arm_write};
       end
     end
 
-    // bank bits at the output change only after an arm of a manual beam
+    // BANK BITS
+    // Every swap needs an arm of its own, but swaps on hidden beats are not
+    // seen, so an arm is used up for each change shown and any count above one
+    // is dropped at a shown beat. One is the most that can still be pending
+    // then, because a new arm replaces a pending one. After hidden beats the
+    // bank bit may also change before lane 0 and again at lane 1.
     logic last_bank_q;
+    logic hidden_seen_q;
     logic [3:0] arms_q;
     wire [3:0] arms_now = arms_q + {3'b000, arm_q[AYB_LATENCY-2]};
     wire bank0 = chk_tuser[b][1];
     wire bank1 = chk_tuser[b][3];
     wire [1:0] changes = {1'b0, bank0 != last_bank_q} + {1'b0, bank1 != bank0};
+    wire arm_left = arms_now > {2'b00, changes};
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         last_bank_q <= 1'b0;
+        hidden_seen_q <= 1'b0;
         arms_q <= '0;
-      end else if (chk_tvalid[b] && changes != 2'd0) begin
+      end else if (chk_tvalid[b]) begin
         last_bank_q <= bank1;
-        arms_q <= '0;
+        hidden_seen_q <= 1'b0;
+        arms_q <= {3'b000, arm_left};
       end else begin
-        if (chk_tvalid[b]) last_bank_q <= bank1;
+        if (hidden_q[AYB_LATENCY-2]) hidden_seen_q <= 1'b1;
         if (arms_now != 4'hF) arms_q <= arms_now;
       end
     end
@@ -161,8 +174,9 @@ module ayb_port_chk (
 
     a_bank_change :
     assert property (@(posedge clk) disable iff (!chk_started || adaptive_seen_q)
-      chk_tvalid[b] && changes != 2'd0 |-> changes == 2'd1 && arms_now != 4'h0)
-    else $error("beam %0d: bank bit changed without an arm", b);
+      chk_tvalid[b] && changes != 2'd0 |->
+      (changes == 2'd1 || hidden_seen_q) && arms_now >= {2'b00, changes})
+    else $error("beam %0d: bank bit changed without an arm of its own", b);
   end
 
   // APB4 HOST RULES
