@@ -79,6 +79,7 @@ module ayb_tb;
   int errors = 0;
   ayb_rng rng;  // test decisions
   ayb_rng data_rng;  // lane data and gaps
+  ayb_rng read_rng;  // PWDATA of reads
   ayb_plant plant;
   ayb_frontend frontend;
 
@@ -294,7 +295,20 @@ module ayb_tb;
     // Every call starts at a rising edge with a setup phase in that cycle. The
     // request is driven a moment after the edge, because several nonblocking
     // writes to one signal in one time step commit in no reliable order here.
+    // A read drives a new random PWDATA in every cycle of its transfer, which
+    // APB4 allows, from a generator of its own so that no other stimulus moves.
     localparam int DRIVE_DELAY = 10;
+
+    function automatic logic [31:0] read_pwdata();
+      return read_rng.bits32();
+    endfunction
+
+    // the next cycle of a transfer, a moment after its rising edge
+    task automatic next_cycle(bit write);
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      if (!write) pwdata = read_pwdata();
+    endtask
 
     task automatic apb_idle();
       psel = 1'b0;
@@ -318,11 +332,10 @@ module ayb_tb;
       penable = 1'b0;
       pwrite = write;
       paddr = addr;
-      pwdata = write ? wdata : 32'h0;
+      pwdata = write ? wdata : read_pwdata();
       pstrb = write ? strb : 4'h0;
       pprot = prot;
-      @(posedge clk);
-      #(DRIVE_DELAY);
+      next_cycle(write);
       penable = 1'b1;
       forever begin
         @(negedge clk);
@@ -339,6 +352,7 @@ module ayb_tb;
           fail($sformatf("APB access to 0x%04h without PREADY for %0d cycles", addr, waits));
           finish_run();
         end
+        next_cycle(write);
       end
       @(posedge clk);
       #(DRIVE_DELAY);
@@ -525,6 +539,7 @@ module ayb_tb;
     $fdisplay(log_fd, "T %s %0d", test_name, seed);
     rng = new(longint'(seed));
     data_rng = new(longint'(seed) + 64'd1000003);
+    read_rng = new(longint'(seed) + 64'd2000003);
     plant = new(data_rng);
     frontend = new(plant);
 

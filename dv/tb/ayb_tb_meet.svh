@@ -189,22 +189,28 @@ task automatic meet_hold_reset(bit write, logic [15:0] addr, logic [31:0] data, 
   penable = 1'b0;
   pwrite = write;
   paddr = addr;
-  pwdata = write ? data : 32'h0;
+  pwdata = write ? data : read_pwdata();
   pstrb = write ? 4'hF : 4'h0;
   pprot = 3'b001;
   if (in_setup) begin
     #(HALF_PERIOD / 3);
     rst_n = 1'b0;
   end
-  @(posedge clk);
-  #(DRIVE_DELAY);
+  next_cycle(write);
   penable = 1'b1;
   if (!in_setup) begin
     #(HALF_PERIOD / 3);
     rst_n = 1'b0;
   end
-  tick(low_cycles);
-  rst_n <= 1'b1;
+
+  // release at the edge itself, PWDATA of a read a moment later as always
+  fork
+    begin
+      tick(low_cycles);
+      rst_n <= 1'b1;
+    end
+    repeat (low_cycles) next_cycle(write);
+  join
   forever begin
     @(negedge clk);
     if (rst_n && pready) break;
@@ -213,6 +219,7 @@ task automatic meet_hold_reset(bit write, logic [15:0] addr, logic [31:0] data, 
       fail($sformatf("access to 0x%04h held through reset without PREADY", addr));
       finish_run();
     end
+    next_cycle(write);
   end
   apb_done_cycle = cycle;
   measure($sformatf(
