@@ -113,9 +113,10 @@ with their group and are proved like the others.
        a unit's write and a unit's refusal complete in the cycle after they are
        taken, and a unit's read one cycle later with the data the unit
        registered. A request on a unit's host port carries the APB request
-       unchanged, is made only while the access is unanswered, holds still until
-       the unit answers and is gone in the next cycle, so each access has one
-       write effect. The two host ports are never selected together, and no
+       unchanged and holds it still until the unit answers, its write data only
+       in a write. It is made only while the access is unanswered and is gone in
+       the next cycle, so each access has one write effect. The two host ports
+       are never selected together, and no
        setting changes except at the end of the cycle in which an accepted local
        write is taken.
      - k-induction, depth 8
@@ -168,11 +169,12 @@ Assumptions
   configuration point it asked for has been granted (``cfg_apply_done``) and
   before its next request, never while it signals idle, and an idle engine
   drops its request. The host port is free.
-* Register file: the host follows APB4 (setup then access, the request held
-  until PREADY, PENABLE low after completion). The units' answers are free, so
-  any number of wait states is covered. The raw reset is low in the first cycle
-  and free after it, so reset can be asserted in any cycle, including inside an
-  access.
+* Register file: the host follows APB4 (setup then access, address, control
+  and strobes held until PREADY, PENABLE low after completion). It holds
+  PWDATA too in a write, and PWDATA of a read is free. The units' answers are
+  free, so any number of wait states is covered. The raw reset is low in the
+  first cycle and free after it, so reset can be asserted in any cycle,
+  including inside an access.
 * Covariance estimator: ``pst_valid_s6`` is ``ing_beat_valid_s1`` five cycles
   later, and low in the first five cycles out of reset because the pipeline in
   front of the estimator is reset too. Commands, release and row requests are

@@ -40,8 +40,8 @@ everything around it.
        matters more than realism
    * - APB4 host
      - setup and access phases, any PSTRB and PPROT, unbounded wait states,
-       PRDATA and PSLVERR captured. An access is abandoned when reset is
-       asserted.
+       PRDATA and PSLVERR captured. A read drives a new random PWDATA in every
+       cycle of its transfer. An access is abandoned when reset is asserted.
    * - watchdog
      - fails a run after ``+MAX_CYCLES`` clocks (400,000 by default) or after
        an access without PREADY for 1,000 cycles

@@ -41,8 +41,9 @@ module ayb_regs_props (
   end
 
   // APB4 HOST
-  // Setup is followed by access, and an access holds its request until PREADY.
-  // A reset of the block abandons the access in flight.
+  // Setup is followed by access, and an access holds its request until PREADY,
+  // the write data only in a write. A reset of the block abandons the access in
+  // flight.
   wire f_access = psel && penable;
 
   always @(posedge clk) begin
@@ -54,7 +55,7 @@ module ayb_regs_props (
       if ($past(psel && !penable) || $past(f_access && !pready)) begin
         assume (paddr == $past(paddr));
         assume (pwrite == $past(pwrite));
-        assume (pwdata == $past(pwdata));
+        assume (!pwrite || pwdata == $past(pwdata));
         assume (pstrb == $past(pstrb));
         assume (pprot == $past(pprot));
       end
@@ -131,29 +132,32 @@ module ayb_regs_props (
 
   // HOST PORTS
   // A forwarded request carries the APB request, is made only in a cycle that
-  // has not been answered, and holds still until its unit answers.
+  // has not been answered, and holds still until its unit answers. Its write
+  // data counts only in a write.
   always @(*) begin
     assert (!(reg_wb_sel && reg_sol_sel));
     assert (!reg_wb_sel || (f_access && !pready && !fetch));
     assert (!reg_sol_sel || (f_access && !pready && !fetch));
     assert (!reg_wb_sel || (reg_wb_write == pwrite && reg_wb_addr == paddr &&
-        reg_wb_wdata == pwdata && reg_wb_strb == pstrb));
+        (!pwrite || reg_wb_wdata == pwdata) && reg_wb_strb == pstrb));
     assert (!reg_sol_sel || (reg_sol_write == pwrite && reg_sol_addr == paddr &&
-        reg_sol_wdata == pwdata && reg_sol_strb == pstrb));
+        (!pwrite || reg_sol_wdata == pwdata) && reg_sol_strb == pstrb));
   end
 
   always @(posedge clk) begin
     if (f_ok && $past(reg_wb_sel && !wb_reg_ready)) begin
       assert (reg_wb_sel);
-      assert ({reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb} == $past(
-          {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb}
+      assert ({reg_wb_write, reg_wb_addr, reg_wb_strb} == $past(
+          {reg_wb_write, reg_wb_addr, reg_wb_strb}
       ));
+      assert (!reg_wb_write || reg_wb_wdata == $past(reg_wb_wdata));
     end
     if (f_ok && $past(reg_sol_sel && !sol_reg_ready)) begin
       assert (reg_sol_sel);
-      assert ({reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb} == $past(
-          {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb}
+      assert ({reg_sol_write, reg_sol_addr, reg_sol_strb} == $past(
+          {reg_sol_write, reg_sol_addr, reg_sol_strb}
       ));
+      assert (!reg_sol_write || reg_sol_wdata == $past(reg_sol_wdata));
     end
     if (f_past && $past(f_wb_answer)) begin
       assert (!reg_wb_sel);

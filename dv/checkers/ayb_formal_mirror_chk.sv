@@ -470,8 +470,13 @@ module ayb_regs_mirror_chk (
   wire mir_wb_fetch = mir_wb_answer && !reg_wb_write && !wb_reg_err;
   wire mir_sol_fetch = mir_sol_answer && !reg_sol_write && !sol_reg_err;
   wire mir_answer_err = mir_wb_answer ? wb_reg_err : sol_reg_err;
-  wire [52:0] mir_wb_request = {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb};
-  wire [52:0] mir_sol_request = {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb};
+
+  // PWDATA carries nothing in a read and may change there
+  wire [31:0] mir_apb_wdata = pwrite ? pwdata : 32'h0;
+  wire [31:0] mir_wb_wdata = reg_wb_write ? reg_wb_wdata : 32'h0;
+  wire [31:0] mir_sol_wdata = reg_sol_write ? reg_sol_wdata : 32'h0;
+  wire [52:0] mir_wb_request = {reg_wb_write, reg_wb_addr, mir_wb_wdata, reg_wb_strb};
+  wire [52:0] mir_sol_request = {reg_sol_write, reg_sol_addr, mir_sol_wdata, reg_sol_strb};
 
   logic [669:0] mir_settings_q;
   logic mir_write_taken_q;
@@ -566,11 +571,11 @@ module ayb_regs_mirror_chk (
 
   a_wb_request_is_apb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_wb_sel |-> mir_wb_request == {pwrite, paddr, pwdata, pstrb});
+      reg_wb_sel |-> mir_wb_request == {pwrite, paddr, mir_apb_wdata, pstrb});
 
   a_sol_request_is_apb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_sol_sel |-> mir_sol_request == {pwrite, paddr, pwdata, pstrb});
+      reg_sol_sel |-> mir_sol_request == {pwrite, paddr, mir_apb_wdata, pstrb});
 
   a_wb_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)

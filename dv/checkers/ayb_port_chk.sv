@@ -188,7 +188,9 @@ module ayb_port_chk (
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
   else $error("PENABLE without PSEL");
 
-  wire [55:0] chk_request = {paddr, pwrite, pwdata, pstrb, pprot};
+  // PWDATA carries nothing in a read and may change there
+  wire [31:0] chk_wdata = pwrite ? pwdata : 32'h0;
+  wire [55:0] chk_request = {paddr, pwrite, chk_wdata, pstrb, pprot};
 
   a_stable_wait :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -90,8 +90,10 @@ module ayb_regs_chk (
       (word_addr == AYB_REG_BEAM_BASE + AYB_BEAM_CTRL ||
        word_addr == 16'(AYB_REG_BEAM_BASE * 2) + AYB_BEAM_CTRL);
   assign engine_write = local_write && word_addr == AYB_REG_ENGINE_CTRL;
-  assign wb_request = {reg_wb_write, reg_wb_addr, reg_wb_wdata, reg_wb_strb};
-  assign sol_request = {reg_sol_write, reg_sol_addr, reg_sol_wdata, reg_sol_strb};
+  assign wb_request = {reg_wb_write, reg_wb_addr, reg_wb_write ? reg_wb_wdata : 32'h0, reg_wb_strb};
+  assign sol_request = {
+    reg_sol_write, reg_sol_addr, reg_sol_write ? reg_sol_wdata : 32'h0, reg_sol_strb
+  };
 
   // A setting changes only at the edge that ends the cycle in which an accepted
   // write is taken, so it is new in the completing cycle.
@@ -99,7 +101,8 @@ module ayb_regs_chk (
     @(posedge clk) disable iff (!rst_n) changed |-> write;
   endproperty
 
-  // A host port holds its request until the unit answers.
+  // A host port holds its request until the unit answers, the write data only
+  // in a write, because a read's PWDATA may change.
   property p_held(logic sel, logic ready, logic [52:0] request);
     @(posedge clk) disable iff (!rst_n) sel && !ready |=> sel && $stable(
         request
