@@ -5,7 +5,7 @@
 localparam int ADAPT_POLL_GAP = 32;  // clocks between status polls
 localparam int ADAPT_SOLVE_WAIT = 80000;  // clocks allowed for a window and its solve
 localparam int ADAPT_LIMIT = 14400;
-localparam int ADAPT_LAST_WRITE[2] = '{13165, 13231};  // window end to each beam's last write
+localparam int ADAPT_LAST_WRITE[2] = '{13677, 13743};  // window end to each beam's last write
 
 int adapt_loading = 0;
 string adapt_dir;

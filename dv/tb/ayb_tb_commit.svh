@@ -4,7 +4,7 @@
 // point that takes it, and COMMIT_BUSY reads clear from 257 cycles after that.
 
 localparam int COMMIT_GAP = 400;  // lane gap before the start beat, longer than a commit copy
-localparam int COMMIT_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
+localparam int COMMIT_PHASE_END = 13682;  // window-end beat to the end of the write phase, beam 0 alone
 
 // BEAM_STATUS of one beam from cycle first, back to back, at least up to cycle
 // through and then until COMMIT_BUSY reads clear or a read is taken after limit
@@ -158,7 +158,7 @@ task automatic test_adapt_commit_gap();
 endtask
 
 // COMMIT TAKEN AT A WINDOW'S START BEAT
-// RUN at interval 470 puts each start beat 595 cycles after the end of the
+// RUN at interval 478 puts each start beat 595 cycles after the end of the
 // solve before, so a commit of beam 0 taken in between waits for that start
 // beat, which is the configuration point of the next solve. BEAM_STATUS is read
 // 260 cycles after the start beat in the first round and 261 in the second. In

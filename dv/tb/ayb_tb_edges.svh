@@ -9,7 +9,7 @@
 // window and before the seventh window ends, and both beams leave that solve.
 
 localparam int EDGE_WINDOWS = 6;
-localparam int EDGE_PHASE_END = 13170;  // window-end beat to the end of the write phase, beam 0 alone
+localparam int EDGE_PHASE_END = 13682;  // window-end beat to the end of the write phase, beam 0 alone
 localparam int EDGE_COPY_START = 3;  // copy of a commit taken at a point, after the phase end
 localparam int EDGE_COPY_LENGTH = 256;
 
@@ -49,7 +49,7 @@ task automatic test_adapt_status_edges();
     copy_start = phase_end + EDGE_COPY_START;
 
     // beam 1 commit, taken by the point at the end of this solve
-    meet_before(start + 12600);
+    meet_before(start + 13112);
     adapt_config(n % 4 < 2 ? "k2" : "k3", 1);
     meet_write(end_beat - 1500, beam_addr(1, AYB_BEAM_CFG_COMMIT), 32'h1);
     meet_write(end_beat - 100, AYB_REG_INT_STATUS, 32'hFFFF_FFFF);
@@ -120,7 +120,7 @@ endtask
 // word changes at the end of each. SOLVE_STATUS is read in the cycle after the
 // first cycle of the first change, in the cycle before the second and in the
 // first cycle of the third.
-localparam int EDGE_PHASE_END_BOTH = 13234;  // window-end beat to the write phase end, both beams
+localparam int EDGE_PHASE_END_BOTH = 13746;  // window-end beat to the write phase end, both beams
 
 task automatic edge_solve_status(longint taken, bit beam1_fault, string when);
   logic [31:0] data;

@@ -12,24 +12,24 @@
 // and gives the expected values.
 
 localparam int HOLD_ROUNDS = 12;
-localparam int HOLD_LAST_WRITE = 13231;  // window-end beat to beam 1's last write, both beams
+localparam int HOLD_LAST_WRITE = 13743;  // window-end beat to beam 1's last write, both beams
 localparam int HOLD_PHASE_TAIL = 3;  // last write to the end of the write phase
-localparam int HOLD_BEAM0_LAST = 13165;  // window-end beat to beam 0's last write
+localparam int HOLD_BEAM0_LAST = 13677;  // window-end beat to beam 0's last write
 
 // first held cycle after the window-end beat, beams, length
 localparam int HOLD_OFFSET[HOLD_ROUNDS] = '{
-    13101,
-    13133,
-    13165,
-    13164,
-    13164,
-    13167,
-    13200,
-    13231,
-    13101,
-    13190,
-    13166,
-    13098
+    13613,
+    13645,
+    13677,
+    13676,
+    13676,
+    13679,
+    13712,
+    13743,
+    13613,
+    13702,
+    13678,
+    13610
 };
 localparam logic [1:0] HOLD_BEAMS[HOLD_ROUNDS] = '{
     2'b01,

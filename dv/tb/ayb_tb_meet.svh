@@ -3,11 +3,11 @@
 // must take it, so it meets a beat, a swap, a reset or an engine write in an
 // exact cycle. The streams have no gaps unless a test makes one.
 
-localparam int MEET_SOLVE_BEAM0 = 13165;  // SOLVE_CYCLES of beam 0 taking part alone
-localparam int MEET_SOLVE_BEAM1 = 13167;  // SOLVE_CYCLES of beam 1 taking part alone
-localparam int MEET_SOLVE_BOTH = 13231;  // SOLVE_CYCLES of both beams taking part
+localparam int MEET_SOLVE_BEAM0 = 13677;  // SOLVE_CYCLES of beam 0 taking part alone
+localparam int MEET_SOLVE_BEAM1 = 13679;  // SOLVE_CYCLES of beam 1 taking part alone
+localparam int MEET_SOLVE_BOTH = 13743;  // SOLVE_CYCLES of both beams taking part
 localparam int MEET_END_BEATS = AYB_SNAP_PERIOD * (AYB_WIN_SNAPS - 1);  // start to end beat
-localparam int MEET_POINT_INTERVAL = 470;  // next start beat 595 cycles after a beam 0 solve
+localparam int MEET_POINT_INTERVAL = 478;  // next start beat 595 cycles after a beam 0 solve
 
 longint meet_ref_cycle = 0;  // a beat cycle and its lane 0 index
 longint unsigned meet_ref_index = 0;
@@ -680,7 +680,7 @@ task automatic test_adapt_meet_done(int beam = 0);
 endtask
 
 // COMMIT BETWEEN A SOLVE END AND THE NEXT START BEAT
-// At interval 470 the next window starts 595 cycles after the solve of beam 0
+// At interval 478 the next window starts 595 cycles after the solve of beam 0
 // ends, so that start beat is the configuration point of the next solve. A
 // commit taken one cycle after the solve end waits for it while RUN is high,
 // one taken at a start beat is used by that window, and one taken a cycle

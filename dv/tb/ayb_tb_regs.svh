@@ -2,8 +2,8 @@
 
 localparam int REG_WINDOW_BEATS = AYB_SNAP_PERIOD * (AYB_WIN_SNAPS - 1);  // start to end beat
 localparam int REG_SOLVE_LIMIT = 14400;  // window end to new weights live
-localparam int REG_SOLVE_CYCLES_BEAM0 = 13165;  // specified for beam 0 taking part alone
-localparam int REG_SOLVE_CYCLES_NONE = 13106;  // specified for no beam taking part
+localparam int REG_SOLVE_CYCLES_BEAM0 = 13677;  // specified for beam 0 taking part alone
+localparam int REG_SOLVE_CYCLES_NONE = 13618;  // specified for no beam taking part
 localparam int REG_EVENT_DELAY = 24;  // port event to status bit
 localparam int REG_ABORT_STOP = 8;  // abort to engine idle
 localparam int REG_COMMIT_LIMIT = 260;  // idle commit request to effect
