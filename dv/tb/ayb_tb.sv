@@ -498,6 +498,7 @@ module ayb_tb;
     `include "ayb_tb_edges.svh"
     `include "ayb_tb_interval.svh"
     `include "ayb_tb_hold.svh"
+    `include "ayb_tb_constraint.svh"
   endclass
 
   // MAIN

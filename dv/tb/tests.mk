@@ -114,6 +114,7 @@ TB_TESTS += adapt_interval_behind:1
 TB_TESTS += adapt_status_change:1 adapt_meet_solve_end_beam1:1 adapt_meet_done_beam1:1 int_edges:1
 TB_TESTS += adapt_meet_meta:1
 TB_TESTS += adapt_hold_sweep:1
+TB_TESTS += adapt_dependent:1 adapt_dependent:2 adapt_low_power:1 adapt_low_power:2
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
