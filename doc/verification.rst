@@ -370,8 +370,9 @@ Targets and invariants
      - both models (bank of every sample and the output of that bank),
        ``a_bank_change``, the weight bank checkers and proofs
    * - constraints met
-     - ``|c_j^H w - f_j| <= 2^(E - 8)`` (*Solve and result*)
-     - every solved beam
+     - ``|c_j^H w - f_j| <= 2^(E - 8)`` (*Solve and result*), and a beam that
+       misses it falls back with cause 5
+     - every solved beam, ``adapt_dependent``, ``adapt_low_power``
      - adaptive checker, solver unit test
    * - output SINR
      - within 0.5 dB of the double-precision LCMV solution on the same
@@ -472,7 +473,8 @@ Features
    * - faults and fallback (*Faults and fallback*)
      - ``adapt_dead``, ``adapt_dead_first``, ``adapt_dead_last``,
        ``adapt_fallback_qw``, ``adapt_beam1_fault``, ``adapt_range_fault``,
-       ``adapt_pivot_last``, solver unit corner set
+       ``adapt_pivot_last``, ``adapt_dependent``, ``adapt_low_power``, solver
+       unit corner set
    * - abort (*Abort*)
      - ``adapt_abort``, ``abort_engine``, ``adapt_meet_abort_both``,
        ``adapt_meet_done``, ``adapt_abort_restart``, ``adapt_meet_meta``
@@ -772,7 +774,7 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
      - the same with beam 1 solving alone
    * - ``adapt_meet_point``
      - 1
-     - commits after a solve end and around a start beat at interval 470
+     - commits after a solve end and around a start beat at interval 478
    * - ``adapt_meet_solve_end``
      - 1
      - commits around a solve end that is the next configuration point
@@ -858,6 +860,15 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
      - 1
      - WIN_INTERVAL writes behind the count, constraint RAM reads during copies,
        WIN_END and ENGINE_STATUS at their edges
+   * - ``adapt_dependent``
+     - 1, 2
+     - beam 0 alone from reset with two equal constraint columns and two
+       different responses, random lane data in -1500..1500, fallback to a
+       random quiescent set read back from the live bank
+   * - ``adapt_low_power``
+     - 1, 2
+     - beam 0 alone from reset with random K, C and f, LOADING 1 and a window
+       whose only non-zero sample is (20, 0) on element 6 at snapshot 100
    * - ``adapt_hold_sweep``
      - 1
      - the engine hold forced for 1, 2 or 7 cycles at one point of the write
