@@ -15,6 +15,10 @@ CAUSE_SHARED = 1
 CAUSE_GRAM_PIVOT = 2
 CAUSE_NONFINITE = 3
 CAUSE_RANGE = 4
+CAUSE_CONSTRAINT = 5
+
+# Constraint check: a miss when |d|^2 exceeds this, d = (c^H w - f) 2^(45 - E)
+CHECK_LIMIT = 1 << 74
 
 ZERO_C = (fp.ZERO, fp.ZERO)
 
@@ -40,6 +44,8 @@ class BeamResult:
     shift: int
     ttd: int
     gram_fault_index: int = -1
+    missed: list = dataclasses.field(default_factory=list)  # constraints k that the check missed
+    solved: tuple = None  # (weights, exponent) that the constraint check refused
 
 
 @dataclasses.dataclass
@@ -352,8 +358,37 @@ def beam_solve(b, cfg, gram, f_vec, rhs, q_rcp, v, nf):
         return fallback(cfg, CAUSE_NONFINITE)
     if range_fault:
         return fallback(cfg, CAUSE_RANGE)
+    missed = constraint_misses(cfg, weights, exponent)
+    if missed:
+        result = fallback(cfg, CAUSE_CONSTRAINT)
+        result.missed = missed
+        result.solved = (weights, exponent)
+        return result
     return BeamResult(fault=False, cause=CAUSE_NONE, weights=weights, exponent=exponent,
                       shift=cfg.shift, ttd=cfg.ttd)
+
+
+def constraint_misses(cfg, weights, exponent):
+    """Constraints k < K that the 16-bit result misses, in exact integers.
+
+    weights are the 64 (W_re, W_im) as the bank receives them and exponent is
+    E, which must be in range. The test |d|^2 > 2^74 with
+    d = P 2^15 - f 2^(31 - E) is |c_k^H w - f_k| > 2^(E - 8) on the real values.
+    """
+    misses = []
+    for k in range(cfg.num_cons):
+        p_re = 0
+        p_im = 0
+        for (c_re, c_im), (w_re, w_im) in zip(cfg.c[k], weights):
+            c_re, c_im, w_re, w_im = int(c_re), int(c_im), int(w_re), int(w_im)
+            p_re += c_re * w_re + c_im * w_im
+            p_im += c_re * w_im - c_im * w_re
+        f_re, f_im = (int(part) for part in cfg.f[k])
+        d_re = (p_re << 15) - (f_re << (31 - exponent))
+        d_im = (p_im << 15) - (f_im << (31 - exponent))
+        if d_re * d_re + d_im * d_im > CHECK_LIMIT:
+            misses.append(k)
+    return misses
 
 
 def real_weights(result):
