@@ -25,10 +25,11 @@ from ayb_model.stream import (RAM_CLEAR, WAITS_MAX, Ingest, LaneTable, StreamMod
 LATENCY = 18
 ADAPT_LIMIT = 14400  # clocks from window end to weights live
 # SOLVE_CYCLES of the interface specification by the beams taking part
-SOLVE_CYCLES = {(0, 1): 13231, (0,): 13165, (1,): 13167, (): 13106}
+SOLVE_CYCLES = {(0, 1): 13743, (0,): 13677, (1,): 13679, (): 13618}
 # Write phase of a solve (Solve and result): it starts this many clocks after
-# the window-end beat and gives each beam a slot, beam 0 first.
-WRITE_PHASE = 13101
+# the window-end beat and gives each beam a slot, beam 0 first. The slot
+# table then gives every SOLVE_CYCLES value above, which the checks compare.
+WRITE_PHASE = 13613
 PHASE_TAIL = 2  # the phase ends this many cycles after the last cycle of beam 1's slot
 SINR_MARGIN_DB = 0.5
 CNT_MASK = (1 << 48) - 1
@@ -1250,6 +1251,8 @@ class Checker:
                 self.figure(f"solve {solve.number} beam {b}: falls back (cause "
                             f"{beam_result.cause}); double-precision factor "
                             f"{'fails' if w_ref is None else 'exists'}")
+                if beam_result.cause == solver.CAUSE_CONSTRAINT:
+                    self.check_refused(solve, b, c, f, beam_result)
                 continue
             self.check(w_ref is not None, f"solve {solve.number} beam {b}: the model solved "
                        f"but the double-precision Cholesky failed")
@@ -1273,6 +1276,22 @@ class Checker:
             self.check(abs(sinr_hw - sinr_ref) <= SINR_MARGIN_DB,
                        f"solve {solve.number} beam {b}: SINR {sinr_hw:.2f} dB against "
                        f"{sinr_ref:.2f} dB in double precision")
+
+    def check_refused(self, solve, b, c, f, beam_result):
+        """A cause 5 fallback must come from a 16-bit result that misses the tolerance.
+
+        The residuals are recomputed in double precision. Every product and
+        partial sum of c^H w is an integer below 2^53 times one power of two and
+        so exact, and only the subtraction of f and the magnitude are rounded.
+        """
+        weights, exponent = beam_result.solved
+        w_refused = np.array([complex(re, im) for re, im in weights]) * 2.0**(exponent - 15)
+        errors = lcmv.constraint_errors(c, f, w_refused)
+        tol = lcmv.constraint_tolerance(exponent)
+        self.figure(f"solve {solve.number} beam {b}: refused result with E {exponent}, "
+                    f"residuals {[f'{e:.3g}' for e in errors]} against 2^(E-8) = {tol:.3g}")
+        self.check(bool(np.any(errors > tol)), f"solve {solve.number} beam {b}: cause 5 from the "
+                   f"model, but the refused result meets every constraint in double precision")
 
     def beam_setup(self, b, cfg):
         """Scenario setup whose constraints equal the committed ones."""

@@ -311,7 +311,7 @@ def test_cov(res):
 
 # BEAMS REPORTED IN THE SOLVE STATUS
 # Cases worked by hand from Solve and result: both beams take part at a window
-# end in cycle 1000, so the write phase ends and the status is taken in 14,234,
+# end in cycle 1000, so the write phase ends and the status is taken in 14,746,
 # or in the cycle after an abort taken after the solve ended.
 
 
@@ -338,7 +338,7 @@ def reported_solve(word, clears, abort_cycle=None):
 def test_reported_beams(res):
     gram1 = 1 << 2 | 2 << 20  # BEAM1_FAULT, beam 1 cause 2
     shared = 1 | 1 << 3 | 63 << 8 | 1 << 16 | 1 << 20  # pivot 63, both causes 1
-    taken = 1000 + 13234
+    taken = 1000 + 13746
     fault1 = {"bit": chk.REG["AYB_INT_BEAM1_FAULT"], "from": None, "solve": None,
               "commit": None}
     cases = [
@@ -446,6 +446,259 @@ def test_solver(res):
               "dead element with loading solves")
 
 
+# CONSTRAINT CHECK
+# The integer test of Constraint check against exact rationals on the real
+# values, |c_k^H w - f_k| <= 2^(E - 8), and three kinds of solve.
+
+CHECK_CASES = 24
+SPARSE_SNAPSHOT = 100
+WINDOW_LENGTH = cov.SNAP_STRIDE * (cov.WIN_SNAPS - 1) + 2
+
+
+def exact_miss(cfg, weights, exponent):
+    scale_c = Fraction(1, 1 << 15)
+    scale_w = Fraction(2) ** (exponent - 15)
+    misses = []
+    for k in range(cfg.num_cons):
+        res_re = -Fraction(cfg.f[k][0], 1 << 14)
+        res_im = -Fraction(cfg.f[k][1], 1 << 14)
+        for (c_re, c_im), (w_re, w_im) in zip(cfg.c[k], weights):
+            res_re += (c_re * w_re + c_im * w_im) * scale_c * scale_w
+            res_im += (c_re * w_im - c_im * w_re) * scale_c * scale_w
+        if res_re ** 2 + res_im ** 2 > Fraction(2) ** (2 * exponent - 16):
+            misses.append(k)
+    return misses
+
+
+def one_column(column, response):
+    return solver.BeamConfig(1, [column] + [[(0, 0)] * 64] * 3, [response] + [(0, 0)] * 3,
+                             20, [(0, 0)] * 64, 0, 0)
+
+
+def test_check_rule(res):
+    unit = [(16384, 0)] + [(0, 0)] * 63
+    turned = [(0, 16384)] + [(0, 0)] * 63
+    zero = [(0, 0)] * 64
+    # weight, response, exponent, column, misses, what
+    cases = [
+        ((256, 0), (0, 0), 0, unit, [], "real residual exactly at the tolerance"),
+        ((257, 0), (0, 0), 0, unit, [0], "real residual one step over"),
+        ((256, 0), (0, 0), 0, turned, [], "imaginary residual exactly at the tolerance"),
+        ((257, 0), (0, 0), 0, turned, [0], "imaginary residual one step over"),
+        ((0, 0), (64, 0), 0, zero, [], "zero weights, |f| at the tolerance"),
+        ((0, 0), (0, -65), 0, zero, [0], "zero weights, |f| one step over"),
+        ((0, 0), (1, 0), -6, zero, [], "f of one LSB at E = -6"),
+        ((0, 0), (1, 0), -7, zero, [0], "f of one LSB at E = -7"),
+        ((32767, 0), (4096, 0), -1, unit, [], "saturated part, residual 2^-17 at E = -1"),
+        ((1, 0), (0, 0), 31, unit, [], "largest exponent"),
+    ]
+    for weight, response, exponent, column, want, what in cases:
+        cfg = one_column(column, response)
+        weights = [weight] + [(0, 0)] * 63
+        got = solver.constraint_misses(cfg, weights, exponent)
+        res.check(got == want, f"constraint check, {what}: misses {got}, expected {want}")
+        res.check(exact_miss(cfg, weights, exponent) == want, f"exact rationals, {what}")
+
+    # random results against exact rationals, many near the tolerance
+    rng = random.Random(SEED + 5)
+    outcomes = {"met": 0, "missed": 0}
+    for n in range(400):
+        big_k = rng.randint(1, 4)
+        cols = [[(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(64)]
+                for _ in range(4)]
+        if n % 2:
+            index = rng.randrange(64)
+            weights = [(0, 0)] * 64
+            weights[index] = (rng.randint(-300, 300), rng.randint(-300, 300))
+            exponent = rng.randint(-8, -3)
+        else:
+            weights = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+                       for _ in range(64)]
+            exponent = rng.randint(-32, 31)
+        f = []
+        for k in range(4):
+            value = sum(complex(*c).conjugate() * complex(*w) for c, w in zip(cols[k], weights))
+            value *= 2.0 ** (exponent - 16)
+            if abs(value.real) < 32000 and abs(value.imag) < 32000:
+                f.append((round(value.real) + rng.randint(-3, 3),
+                          round(value.imag) + rng.randint(-3, 3)))
+            else:
+                f.append((rng.randint(-32768, 32767), rng.randint(-32768, 32767)))
+        cfg = solver.BeamConfig(big_k, cols, f, 20, [(0, 0)] * 64, 0, 0)
+        got = solver.constraint_misses(cfg, weights, exponent)
+        want = exact_miss(cfg, weights, exponent)
+        outcomes["missed" if want else "met"] += 1
+        res.check(got == want, f"constraint check case {n}: misses {got}, exact {want}")
+    for name, count in outcomes.items():
+        res.check(count > 0, f"random constraint checks never {name} the tolerance")
+    print(f"constraint check rule: {len(cases)} worked cases, random {outcomes}")
+
+
+def random_column(rng):
+    return [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(64)]
+
+
+def random_quiescent(rng):
+    return [(rng.randint(-32767, 32767), rng.randint(-32767, 32767)) for _ in range(64)]
+
+
+def check_fallback(res, result, cfg, cause, what):
+    res.check(result.fault and result.cause == cause and result.weights == cfg.quiescent and
+              result.exponent == cfg.quiescent_exp and result.shift == cfg.shift and
+              result.ttd == cfg.ttd,
+              f"{what}: cause {result.cause}, expected the quiescent set with cause {cause}")
+
+
+class CheckerStub:
+    """Enough of the log checker to run its double-precision test of a cause 5 result."""
+
+    def __init__(self):
+        self.outcomes = []
+
+    def check(self, ok, case):
+        self.outcomes.append((ok, case))
+
+    def figure(self, text):
+        pass
+
+
+def check_refused(res, result, cfg, what):
+    """A cause 5 result must miss in exact rationals and in the log checker's
+    double-precision test, and one of cause 0 must meet."""
+    if result.cause == solver.CAUSE_CONSTRAINT:
+        weights, exponent = result.solved
+        missed = exact_miss(cfg, weights, exponent)
+        res.check(missed and missed == result.missed,
+                  f"{what}: cause 5 with misses {result.missed}, exact misses {missed}")
+        c = np.array([[complex(*cfg.c[k][i]) for k in range(cfg.num_cons)]
+                      for i in range(64)]) / 2**15
+        f = np.array([complex(*cfg.f[k]) for k in range(cfg.num_cons)]) / 2**14
+        stub = CheckerStub()
+        chk.Checker.check_refused(stub, chk.Solve(0, 0, 0), 0, c, f, result)
+        res.check(len(stub.outcomes) == 1 and stub.outcomes[0][0],
+                  f"{what}: the log checker does not accept cause 5 ({stub.outcomes})")
+    elif result.cause == solver.CAUSE_NONE:
+        missed = exact_miss(cfg, result.weights, result.exponent)
+        res.check(not missed, f"{what}: cause 0 with a miss of constraints {missed}")
+
+
+def test_dependent_columns(res):
+    """K = 2 with column 1 equal to column 0 and f[0] != f[1] has no solution.
+
+    Rounding leaves the second Gram pivot near zero on either side. A pivot
+    that is not positive gives cause 2 at Gram pivot 1, which comes first, and
+    a small positive one gives a result that the check refuses with cause 5.
+    """
+    rng = random.Random(SEED + 6)
+    counts = {}
+    for n in range(CHECK_CASES // 2):
+        data = np.random.default_rng([SEED, 6, n])
+        x_re = data.integers(-1500, 1501, size=(16, WINDOW_LENGTH))
+        x_im = data.integers(-1500, 1501, size=(16, WINDOW_LENGTH))
+        r_re, r_im = cov.window_covariance(x_re, x_im, 0)
+        configs = []
+        for b in range(2):
+            column = random_column(rng)
+            f0 = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+            f1 = f0
+            while f1 == f0:
+                f1 = (rng.randint(-32768, 32767), rng.randint(-32768, 32767))
+            configs.append(solver.BeamConfig(2, [column, column] + [[(0, 0)] * 64] * 2,
+                                             [f0, f1, (0, 0), (0, 0)], 20, random_quiescent(rng),
+                                             rng.randint(-32, 31), rng.randint(0, 15)))
+        result = solver.solve(r_re, r_im, 0x0001_0000, configs, [True, True])
+        res.check(not result.shared_fault, f"dependent columns case {n}: shared fault")
+        for b, cfg in enumerate(configs):
+            beam = result.beams[b]
+            what = f"dependent columns case {n} beam {b}"
+            counts[beam.cause] = counts.get(beam.cause, 0) + 1
+            if beam.cause == solver.CAUSE_GRAM_PIVOT:
+                check_fallback(res, beam, cfg, solver.CAUSE_GRAM_PIVOT, what)
+                res.check(beam.gram_fault_index == 1, f"{what}: Gram pivot "
+                          f"{beam.gram_fault_index} failed, expected 1")
+                continue
+            check_fallback(res, beam, cfg, solver.CAUSE_CONSTRAINT, what)
+            check_refused(res, beam, cfg, what)
+            res.check(result.status_word() >> (16 + 4 * b) & 0xF == solver.CAUSE_CONSTRAINT and
+                      result.status_word() >> (1 + b) & 1,
+                      f"{what}: SOLVE_STATUS 0x{result.status_word():08x}")
+    res.check(counts.get(solver.CAUSE_CONSTRAINT, 0) > 0,
+              "dependent columns never reached the constraint check")
+    print(f"dependent columns: {2 * (CHECK_CASES // 2)} beams, causes "
+          f"{dict(sorted(counts.items()))}")
+
+
+def test_sparse_window(res):
+    """A window with one sample (20, 0) on element 6 at snapshot 100, LOADING = 1.
+
+    The loaded diagonal is near the bottom of the float range, and products of
+    the solve flush to zero. Every beam must be solved within the tolerance or
+    fall back with cause 5.
+    """
+    rng = random.Random(SEED + 7)
+    counts = {}
+    for n in range(CHECK_CASES // 2):
+        start = 2 * rng.randint(0, 200)
+        x_re = np.zeros((16, start + WINDOW_LENGTH), dtype=np.int64)
+        x_im = np.zeros_like(x_re)
+        x_re[6, start + cov.SNAP_STRIDE * SPARSE_SNAPSHOT] = 20
+        r_re, r_im = cov.window_covariance(x_re, x_im, start)
+        configs = []
+        for b in range(2):
+            big_k = rng.randint(1, 4)
+            cols = [random_column(rng) if k < big_k else [(0, 0)] * 64 for k in range(4)]
+            f = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) if k < big_k
+                 else (0, 0) for k in range(4)]
+            configs.append(solver.BeamConfig(big_k, cols, f, 20, random_quiescent(rng),
+                                             rng.randint(-32, 31), rng.randint(0, 15)))
+        result = solver.solve(r_re, r_im, 1, configs, [True, True])
+        for b, cfg in enumerate(configs):
+            beam = result.beams[b]
+            what = f"sparse window case {n} beam {b} (K = {cfg.num_cons})"
+            counts[beam.cause] = counts.get(beam.cause, 0) + 1
+            res.check(beam.cause in (solver.CAUSE_NONE, solver.CAUSE_CONSTRAINT),
+                      f"{what}: cause {beam.cause}, expected 0 or 5")
+            if beam.cause == solver.CAUSE_CONSTRAINT:
+                check_fallback(res, beam, cfg, solver.CAUSE_CONSTRAINT, what)
+            check_refused(res, beam, cfg, what)
+    print(f"sparse window: {2 * (CHECK_CASES // 2)} beams, causes {dict(sorted(counts.items()))}")
+
+
+def test_solvable(res):
+    """Random plane-wave scenarios and beams, which must solve and pass the check."""
+    rng = random.Random(SEED + 8)
+    counts = {}
+    for n in range(CHECK_CASES // 2):
+        scn = scenario.get(rng.choice(["adapt_i1", "adapt_i2", "adapt_i3"]), rng.randint(2, 999))
+        x_re, x_im = scenario.generate(scn)
+        start = 2 * rng.randint(0, (scn.length - WINDOW_LENGTH) // 2)
+        r_re, r_im = cov.window_covariance(x_re, x_im, start)
+        loading = scn.loading_register()
+        r_loaded = lcmv.loaded_matrix(r_re, r_im, loading)
+        setups = [scenario.BeamSetup(rng.uniform(0.0, 45.0), rng.uniform(0.0, 360.0),
+                                     rng.randint(1, 4), rng.randint(0, 15),
+                                     gain=rng.uniform(0.2, 1.5)) for _ in range(2)]
+        configs = [beam_config(setup) for setup in setups]
+        result = solver.solve(r_re, r_im, loading, configs, [True, True])
+        res.check(result.status_word() == 0, f"solvable case {n} ({scn.name} seed {scn.seed}): "
+                  f"SOLVE_STATUS 0x{result.status_word():08x}")
+        for b, setup in enumerate(setups):
+            beam = result.beams[b]
+            what = f"solvable case {n} beam {b} (K = {setup.num_cons})"
+            counts[beam.cause] = counts.get(beam.cause, 0) + 1
+            res.check(beam.cause == solver.CAUSE_NONE, f"{what}: cause {beam.cause}")
+            if beam.cause != solver.CAUSE_NONE:
+                continue
+            check_refused(res, beam, configs[b], what)
+            c_int, f_int = scenario.constraint_set(setup)
+            w_ref = lcmv.weights(r_loaded, scenario.c_real(c_int), scenario.f_real(f_int))
+            w_hw = np.array(solver.real_weights(beam))
+            rel = np.linalg.norm(w_hw - w_ref) / np.linalg.norm(w_ref)
+            res.check(rel < 1e-3, f"{what}: weights differ from SciPy by {rel:.2e}")
+    print(f"solvable scenarios: {2 * (CHECK_CASES // 2)} beams, causes "
+          f"{dict(sorted(counts.items()))}")
+
+
 # CHECKER RULES
 # Cases worked by hand from the interface specification.
 
@@ -520,8 +773,8 @@ def test_checker_rules(res):
     solve.participants = [0]
     solve.schedule()
     cases = [(101, 0), (102, 1), (c + 2, 1), (c + 3, 5), (c + 141, 5), (c + 142, 6),
-             (c + 403, 6), (c + 404, 4), (c + 13100, 4), (c + 13101, 12), (c + 13164, 12),
-             (c + 13165, 8), (c + 13168, 8), (c + 13169, 0)]
+             (c + 403, 6), (c + 404, 4), (c + 13612, 4), (c + 13613, 12), (c + 13676, 12),
+             (c + 13677, 8), (c + 13680, 8), (c + 13681, 0)]
     for cycle, want in cases:
         got = chk.engine_status([solve], [], cycle)
         res.check(got == want, f"ENGINE_STATUS in c + {cycle - c}: 0x{got:x}, expected 0x{want:x}")
@@ -533,12 +786,12 @@ def test_checker_rules(res):
     # beam 1 leaving a solve of both beams around its own slot (Solve and result)
     # leave, beam 1 weights, scale cycle, solve end, SOLVE_CYCLES, phase end
     cases = [
-        (None, 64, c + 13231, c + 13231, 13231, c + 13234, "no beam leaves"),
-        (c + 13166, 0, None, c + 13166, 13165, c + 13170, "leave before the slot starts"),
-        (c + 13167, 1, None, c + 13167, 13167, c + 13171, "leave at the slot start"),
-        (c + 13229, 63, None, c + 13229, 13229, c + 13233, "leave at weight 62"),
-        (c + 13230, 64, None, c + 13230, 13230, c + 13234, "leave at weight 63"),
-        (c + 13231, 64, c + 13231, c + 13231, 13231, c + 13234, "leave at the scale write"),
+        (None, 64, c + 13743, c + 13743, 13743, c + 13746, "no beam leaves"),
+        (c + 13678, 0, None, c + 13678, 13677, c + 13682, "leave before the slot starts"),
+        (c + 13679, 1, None, c + 13679, 13679, c + 13683, "leave at the slot start"),
+        (c + 13741, 63, None, c + 13741, 13741, c + 13745, "leave at weight 62"),
+        (c + 13742, 64, None, c + 13742, 13742, c + 13746, "leave at weight 63"),
+        (c + 13743, 64, c + 13743, c + 13743, 13743, c + 13746, "leave at the scale write"),
     ]
     for leave, weights, scale, done, count, phase_end, what in cases:
         solve = chk.Solve(1, 100, 0)
@@ -553,26 +806,26 @@ def test_checker_rules(res):
         want = (weights, scale, done, count, phase_end)
         res.check(got == want, f"beam 1 {what}: weights, scale, end, SOLVE_CYCLES and phase "
                   f"end {got}, expected {want}")
-        res.check(solve.last_write(0) == c + 13165, f"beam 1 {what}: beam 0's last write in "
-                  f"c + {solve.last_write(0) - c}, expected c + 13165")
+        res.check(solve.last_write(0) == c + 13677, f"beam 1 {what}: beam 0's last write in "
+                  f"c + {solve.last_write(0) - c}, expected c + 13677")
 
     # write phase behind a forced engine hold (Solve and result)
     c = 1000
     cases = [
-        ((0, 1), {}, 0, 13101, 13167, 13231, "no hold"),
-        ((0, 1), {13101: 1}, 1, 13102, 13168, 13232, "beam 0 held at its first word"),
-        ((0, 1), dict.fromkeys(range(13098, 13105), 1), 4, 13105, 13171, 13235,
+        ((0, 1), {}, 0, 13613, 13679, 13743, "no hold"),
+        ((0, 1), {13613: 1}, 1, 13614, 13680, 13744, "beam 0 held at its first word"),
+        ((0, 1), dict.fromkeys(range(13610, 13617), 1), 4, 13617, 13683, 13747,
          "beam 0 held from three cycles before the phase"),
-        ((0, 1), dict.fromkeys(range(13164, 13171), 3), 7, 13101, 13174, 13238,
+        ((0, 1), dict.fromkeys(range(13676, 13683), 3), 7, 13613, 13686, 13750,
          "both beams held from beam 0's last weight"),
-        ((0, 1), dict.fromkeys(range(13164, 13171), 2), 4, 13101, 13171, 13235,
+        ((0, 1), dict.fromkeys(range(13676, 13683), 2), 4, 13613, 13683, 13747,
          "beam 1 held from beam 0's last weight"),
-        ((0, 1), dict.fromkeys(range(13101, 13108), 2), 0, 13101, 13167, 13231,
+        ((0, 1), dict.fromkeys(range(13613, 13620), 2), 0, 13613, 13679, 13743,
          "beam 1 held over beam 0's first words"),
-        ((0, 1), {13166: 1}, 0, 13101, 13167, 13231, "beam 0 held in its slot's last cycle"),
-        ((0, 1), {13231: 2, 13232: 2}, 2, 13101, 13167, 13233, "beam 1 held at its scale"),
-        ((1,), {13103: 2, 13104: 2}, 2, None, 13105, 13169, "beam 1 alone, held at its first"),
-        ((0,), {13166: 2, 13167: 2}, 0, 13101, None, 13165, "beam 0 alone, beam 1 held"),
+        ((0, 1), {13678: 1}, 0, 13613, 13679, 13743, "beam 0 held in its slot's last cycle"),
+        ((0, 1), {13743: 2, 13744: 2}, 2, 13613, 13679, 13745, "beam 1 held at its scale"),
+        ((1,), {13615: 2, 13616: 2}, 2, None, 13617, 13681, "beam 1 alone, held at its first"),
+        ((0,), {13678: 2, 13679: 2}, 0, 13613, None, 13677, "beam 0 alone, beam 1 held"),
     ]
     for beams, holds, delay, first0, first1, last, what in cases:
         solve = chk.Solve(0, 0, 0)
@@ -590,23 +843,23 @@ def test_checker_rules(res):
         res.check(chk.solve_cycles(solve) == last, f"{what}: SOLVE_CYCLES "
                   f"{chk.solve_cycles(solve)}, expected {last}")
         phase_end = solve.phase_end - c
-        want_end = (13234 if len(beams) == 2 else 13170) + delay
+        want_end = (13746 if len(beams) == 2 else 13682) + delay
         res.check(phase_end == want_end, f"{what}: write phase ends in c + {phase_end}, "
                   f"expected c + {want_end}")
     solve = chk.Solve(0, 0, 0)
     solve.end_cycle = c
     solve.end_participants = (0, 1)
     solve.participants = [0, 1]
-    solve.holds = {c + 13133 + n: 1 for n in range(7)}
+    solve.holds = {c + 13645 + n: 1 for n in range(7)}
     solve.schedule()
     got = [solve.slots[0]["writes"][i] - c for i in (31, 32, 63)] + [solve.slots[0]["scale"] - c]
-    res.check(got == [13132, 13140, 13171, 13172], f"beam 0 held at word 32: words 31, 32, 63 "
-              f"and scale in c + {got}, expected [13132, 13140, 13171, 13172]")
-    for cycle, want in ((c + 13237, 12), (c + 13238, 8), (c + 13239, 8), (c + 13240, 0)):
+    res.check(got == [13644, 13652, 13683, 13684], f"beam 0 held at word 32: words 31, 32, 63 "
+              f"and scale in c + {got}, expected [13644, 13652, 13683, 13684]")
+    for cycle, want in ((c + 13749, 12), (c + 13750, 8), (c + 13751, 8), (c + 13752, 0)):
         got = chk.engine_status([solve], [], cycle)
         res.check(got == want, f"ENGINE_STATUS in c + {cycle - c} with 7 cycles held: "
                   f"0x{got:x}, expected 0x{want:x}")
-    solve.leaves = {1: c + 13180}
+    solve.leaves = {1: c + 13692}
     solve.schedule()
     res.check(solve.hold_conflict, "a clear of ADAPTIVE in a held write phase is marked "
               "as not modelled")
@@ -620,6 +873,7 @@ def test_checker_rules(res):
 def main():
     res = Results()
     for test in (test_float, test_float_arrays, test_cov, test_reported_beams, test_solver,
+                 test_check_rule, test_dependent_columns, test_sparse_window, test_solvable,
                  test_checker_rules):
         try:
             test(res)
