@@ -14,6 +14,9 @@ LOCALPARAM = re.compile(
 SIZED = re.compile(r"(\d+)'([hHdDbBoO])([0-9a-fA-F_]+)")
 IGNORED = re.compile(r"^(//.*|`ifndef\s+\w+|`define\s+\w+|`endif)?$")
 BASES = {"h": 16, "d": 10, "b": 2, "o": 8}
+# Code lists that the header copies whole from the register map, so a code
+# defined in the header alone would go unchecked
+MAP_FAMILIES = ("AYB_CAUSE_",)
 OPERATORS = {
     ast.Add: operator.add,
     ast.Sub: operator.sub,
@@ -176,6 +179,9 @@ def main():
         reported[key] = value
 
     failures = []
+    for name in sorted(defined - set(regmap)):
+        if name.startswith(MAP_FAMILIES):
+            failures.append(f"{name}: in {args.header.name} but not in the register map")
     for name in sorted(expected):
         value = reported.get(name)
         if value is None or value == "missing":
