@@ -56,6 +56,7 @@
 #define AYB_CAUSE_GRAM_PIVOT  2u
 #define AYB_CAUSE_NONFINITE   3u
 #define AYB_CAUSE_SHIFT_RANGE 4u
+#define AYB_CAUSE_CONSTRAINT  5u
 
 /* INTERRUPT BITS */
 #define AYB_INT_W                21

@@ -51,6 +51,7 @@ localparam [3:0] AYB_CAUSE_SHARED = 4'd1;
 localparam [3:0] AYB_CAUSE_GRAM_PIVOT = 4'd2;
 localparam [3:0] AYB_CAUSE_NONFINITE = 4'd3;
 localparam [3:0] AYB_CAUSE_SHIFT_RANGE = 4'd4;
+localparam [3:0] AYB_CAUSE_CONSTRAINT = 4'd5;
 
 // INTERRUPT BITS
 localparam integer AYB_INT_W = 21;

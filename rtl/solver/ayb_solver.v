@@ -75,10 +75,11 @@ module ayb_solver (
   wire [  7:0] load_cfg_rd_addr;
   wire         wr_cfg_rd_en;
   wire         wr_cfg_rd_beam;
+  wire         wr_cfg_rd_sel;
   wire [  7:0] wr_cfg_rd_addr;
 
-  // Prefetch and fallback reads never overlap: one runs before a solve, the
-  // other in its write phase.
+  // Prefetch and check reads never overlap: one runs before a solve, the other
+  // in its write phase.
   ayb_cfg_store u_cfg (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -96,7 +97,7 @@ module ayb_solver (
       .cfg_apply_done (cfg_apply_done),
       .cfg_rd_en      (load_cfg_rd_en | wr_cfg_rd_en),
       .cfg_rd_beam    (wr_cfg_rd_en ? wr_cfg_rd_beam : load_cfg_rd_beam),
-      .cfg_rd_sel     (wr_cfg_rd_en | load_cfg_rd_sel),
+      .cfg_rd_sel     (wr_cfg_rd_en ? wr_cfg_rd_sel : load_cfg_rd_sel),
       .cfg_rd_addr    (wr_cfg_rd_en ? wr_cfg_rd_addr : load_cfg_rd_addr),
       .cfg_rd_valid   (cfg_rd_valid),
       .cfg_rd_data    (cfg_rd_data),
@@ -145,6 +146,7 @@ module ayb_solver (
   wire          ctl_write_start;
   wire          wr_done;
   wire          wr_writing;
+  wire [   1:0] wr_check_fault;
   wire [   1:0] ctl_part;
   wire [   1:0] ctl_fallback;
   wire          buf_shared_nf;
@@ -203,6 +205,7 @@ module ayb_solver (
       .ctl_write_start   (ctl_write_start),
       .wr_done           (wr_done),
       .wr_writing        (wr_writing),
+      .wr_check_fault    (wr_check_fault),
       .ctl_part          (ctl_part),
       .ctl_fallback      (ctl_fallback),
       .sol_wb_we         (sol_wb_we),
@@ -507,38 +510,42 @@ module ayb_solver (
       .back_nf       (back_nf)
   );
 
-  // NORMALIZATION AND BANK WRITE
+  // NORMALIZATION, CONSTRAINT CHECK AND BANK WRITE
   ayb_solver_write u_write (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .wr_flush      (ctl_flush),
-      .wr_start      (ctl_write_start),
-      .wr_done       (wr_done),
-      .wr_part       (ctl_part),
-      .wr_fallback   (ctl_fallback),
-      .back_exp_max  (back_exp_max),
-      .cfg_shift     (cfg_shift),
-      .cfg_qexp      (cfg_qexp),
-      .cfg_ttd       (cfg_ttd),
-      .buf_t0        (buf_t0),
-      .buf_t1        (buf_t1),
-      .wr_cfg_rd_en  (wr_cfg_rd_en),
-      .wr_cfg_rd_beam(wr_cfg_rd_beam),
-      .wr_cfg_rd_addr(wr_cfg_rd_addr),
-      .cfg_rd_data   (cfg_rd_data),
-      .wr_t_we       (wr_t_we),
-      .wr_t_beam     (wr_t_beam),
-      .wr_t_idx      (wr_t_idx),
-      .wr_t_data     (wr_t_data),
-      .wb_sol_hold   (wb_sol_hold),
-      .sol_wb_we     (sol_wb_we),
-      .sol_wb_beam   (sol_wb_beam),
-      .sol_wb_meta   (sol_wb_meta),
-      .sol_wb_addr   (sol_wb_addr),
-      .sol_wb_wdata  (sol_wb_wdata),
-      .sol_wb_ttd    (sol_wb_ttd),
-      .sol_wb_done   (sol_wb_done),
-      .wr_writing    (wr_writing)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_flush         (ctl_flush),
+      .wr_start         (ctl_write_start),
+      .wr_done          (wr_done),
+      .wr_part          (ctl_part),
+      .wr_solve_fallback(ctl_fallback),
+      .wr_check_fault   (wr_check_fault),
+      .back_exp_max     (back_exp_max),
+      .cfg_k            (cfg_k),
+      .cfg_f            (cfg_f),
+      .cfg_shift        (cfg_shift),
+      .cfg_qexp         (cfg_qexp),
+      .cfg_ttd          (cfg_ttd),
+      .buf_t0           (buf_t0),
+      .buf_t1           (buf_t1),
+      .wr_cfg_rd_en     (wr_cfg_rd_en),
+      .wr_cfg_rd_beam   (wr_cfg_rd_beam),
+      .wr_cfg_rd_sel    (wr_cfg_rd_sel),
+      .wr_cfg_rd_addr   (wr_cfg_rd_addr),
+      .cfg_rd_data      (cfg_rd_data),
+      .wr_t_we          (wr_t_we),
+      .wr_t_beam        (wr_t_beam),
+      .wr_t_idx         (wr_t_idx),
+      .wr_t_data        (wr_t_data),
+      .wb_sol_hold      (wb_sol_hold),
+      .sol_wb_we        (sol_wb_we),
+      .sol_wb_beam      (sol_wb_beam),
+      .sol_wb_meta      (sol_wb_meta),
+      .sol_wb_addr      (sol_wb_addr),
+      .sol_wb_wdata     (sol_wb_wdata),
+      .sol_wb_ttd       (sol_wb_ttd),
+      .sol_wb_done      (sol_wb_done),
+      .wr_writing       (wr_writing)
   );
 
 endmodule

@@ -50,6 +50,7 @@ module ayb_solver_ctrl (
     output reg         ctl_write_start,
     input  wire        wr_done,
     input  wire        wr_writing,
+    input  wire [ 1:0] wr_check_fault,
     output wire [ 1:0] ctl_part,
     output reg  [ 1:0] ctl_fallback,
     input  wire        sol_wb_we,
@@ -142,6 +143,10 @@ module ayb_solver_ctrl (
   };
   wire [1:0] beam_nf = ctl_beam_nf | gram_nf | back_nf;
   wire shared_fault = ctl_piv_failed | ctl_shared_nf;
+  // The write unit keeps the check result of the solve before up to its next
+  // start, so the result counts only from the write phase on.
+  wire in_write = (ctl_state == ST_WRITE) || (ctl_state == ST_FINISH);
+  wire [1:0] check_fault = wr_check_fault & {2{in_write}};
   reg [3:0] cause[0:1];
   integer b;
 
@@ -152,6 +157,7 @@ module ayb_solver_ctrl (
       else if (gram_fault[b]) cause[b] = AYB_CAUSE_GRAM_PIVOT;
       else if (beam_nf[b]) cause[b] = AYB_CAUSE_NONFINITE;
       else if (beam_range[b]) cause[b] = AYB_CAUSE_SHIFT_RANGE;
+      else if (check_fault[b]) cause[b] = AYB_CAUSE_CONSTRAINT;
       else cause[b] = AYB_CAUSE_NONE;
     end
   end
