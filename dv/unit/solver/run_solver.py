@@ -32,12 +32,13 @@ WEIGHT_TOL = 2.0**-10
 # The solve must finish within the adaptation target.
 CYCLE_TARGET = 14400
 # SOLVE_CYCLES of the interface specification by BEAM_CTRL.ADAPTIVE of both beams
-SOLVE_CYCLES = {3: 13231, 1: 13165, 2: 13167, 0: 13106}
+SOLVE_CYCLES = {3: 13743, 1: 13677, 2: 13679, 0: 13618}
 # Window-end pulse to cov_win_ready: the estimator's fixed figure, and this testbench's
 HANDOVER_ESTIMATOR = 140
 HANDOVER_TB = 128
-# Beam 0's slot starts in c + 13,101, and this testbench hands over earlier.
-WRITE_START = 13101 - (HANDOVER_ESTIMATOR - HANDOVER_TB)
+# Beam 0's slot starts in c + 13,613, and this testbench hands over earlier.
+WRITE_START = 13613 - (HANDOVER_ESTIMATOR - HANDOVER_TB)
+CAUSE_CONSTRAINT = 5
 VERBOSE = False
 
 try:
@@ -109,6 +110,7 @@ class Beam:
     def __init__(self, rng, num_cons, shift, look):
         self.num_cons = num_cons
         self.shift = shift
+        self.look = look
         cols = []
         for k in range(4):
             vec = steering(look[0] + 0.05 * k, look[1], k % NUM_TAP) * 0.25
@@ -150,6 +152,25 @@ class Beam:
         c = np.array([[complex(re, im) / 32768 for re, im in col] for col in self.c[:k]]).T
         f = np.array([complex(re, im) / 16384 for re, im in self.f[:k]])
         return c, f
+
+
+def constraint_misses(beam, weights, exponent):
+    """Constraints k < K for which |c_k^H w - f_k| > 2^(E - 8) on the 16-bit weights.
+
+    In integers, with P = sum conj(C) W, the test is
+    |P 2^15 - f 2^(31 - E)|^2 > 2^74.
+    """
+    missed = []
+    for k in range(beam.num_cons):
+        p_re = sum(c_re * w_re + c_im * w_im for (c_re, c_im), (w_re, w_im) in
+                   zip(beam.c[k], weights))
+        p_im = sum(c_re * w_im - c_im * w_re for (c_re, c_im), (w_re, w_im) in
+                   zip(beam.c[k], weights))
+        d_re = p_re * 2**15 - beam.f[k][0] * 2**(31 - exponent)
+        d_im = p_im * 2**15 - beam.f[k][1] * 2**(31 - exponent)
+        if d_re * d_re + d_im * d_im > 2**74:
+            missed.append(k)
+    return missed
 
 
 def signed16(value):
@@ -362,7 +383,39 @@ def build_cases(rng):
              leave=(1, 0))
     scenario("beam 1 made manual at its weight 40", signal + interferers, 1000.0, 1 << 20, 3,
              leave=(1, 40))
+
+    # constraint check: equal columns with different responses cannot both be met
+    scenario("equal columns 0 and 1 on beam 0", signal + interferers, 1000.0, 1 << 20, 3,
+             reconfigure=(0, equal_columns(Beam(rng, 2, 15, (0.3, 0.1)))),
+             expect=dict(pivot=None, causes=(5, 0)))
+    scenario("equal columns on beam 0, made manual at its weight 19", signal + interferers,
+             1000.0, 1 << 20, 3, leave=(0, 19), expect=dict(pivot=None, causes=(5, 0)))
+    plan.add("equal columns 0 and 1 on beam 1, random holds",
+             covariance(*snapshots(rng, signal + interferers, 1000.0)), 1 << 20, 3, hold="random",
+             reconfigure=[(0, Beam(rng, 2, 15, (0.3, 0.1))),
+                          (1, equal_columns(Beam(rng, 3, 15, (-0.4, 0.2))))],
+             expect=dict(pivot=None, causes=(0, 5)))
+    for index in range(4):
+        beams = [random_beam(rng), random_beam(rng)]
+        sources = [(100.0, beams[0].look[0], beams[0].look[1], 4)]
+        for _ in range(int(rng.integers(1, 4))):
+            sources.append((float(10.0**rng.uniform(4, 6)), float(rng.uniform(-1.2, 1.2)),
+                            float(rng.uniform(-0.6, 0.6)), 6))
+        plan.add(f"random solve {index} with K {beams[0].num_cons} and {beams[1].num_cons}",
+                 covariance(*snapshots(rng, sources, 1000.0)), 1 << int(rng.integers(16, 21)), 3,
+                 reconfigure=list(enumerate(beams)), expect=dict(pivot=None, causes=(0, 0)))
     return plan.cases, plan.script
+
+
+def equal_columns(beam):
+    """Column 1 repeats column 0, while f[1] differs from f[0]."""
+    beam.c[1] = list(beam.c[0])
+    return beam
+
+
+def random_beam(rng):
+    look = (float(rng.uniform(-0.6, 0.6)), float(rng.uniform(-0.3, 0.3)))
+    return Beam(rng, int(rng.integers(1, 5)), 15, look)
 
 
 # CORNER CASES
@@ -499,7 +552,7 @@ def build_corner_cases(rng):
 
     # interrupted solves followed by smaller K
     plan.add("abort in the bank writes", covariance(*snapshots(rng, both, 1000.0)), 1 << 20, 3,
-             reconfigure=[(1, Beam(rng, 4, 15, (-0.4, 0.2)))], abort=12990)
+             reconfigure=[(1, Beam(rng, 4, 15, (-0.4, 0.2)))], abort=13502)
     plan.add("K 1 on both beams after the abort",
              covariance(*snapshots(rng, interferers, 1000.0)), 1 << 20, 3,
              reconfigure=[(0, Beam(rng, 1, 15, (0.3, 0.1))), (1, Beam(rng, 1, 15, (-0.4, 0.2)))],
@@ -529,6 +582,18 @@ def build_corner_cases(rng):
              1 << 20, 1, reconfigure=[(0, Beam(rng, 3, 15, (0.3, 0.1)))], expect=good())
     plan.add("hold at every word of beam 0, beam 0 alone", covariance(*snapshots(rng, both, 1000.0)),
              1 << 20, 1, hold="sweep0", expect=good())
+
+    # aborts in the constraint check, while beam 0 reads C and while beam 1
+    # reads its quiescent words
+    plan.add("abort in beam 0's constraint reads", covariance(*snapshots(rng, both, 1000.0)),
+             1 << 20, 3, reconfigure=[(0, equal_columns(Beam(rng, 2, 15, (0.3, 0.1))))],
+             abort=12990)
+    plan.add("abort in beam 1's quiescent reads", covariance(*snapshots(rng, both, 1000.0)),
+             1 << 20, 3, abort=13430)
+    plan.add("K 4 on both beams after the aborts", covariance(*snapshots(rng, both, 1000.0)),
+             1 << 20, 3,
+             reconfigure=[(0, Beam(rng, 4, 15, (0.3, 0.1))), (1, Beam(rng, 4, 15, (-0.4, 0.2)))],
+             expect=good())
     return plan.cases, plan.script
 
 
@@ -650,6 +715,12 @@ def check(cases, solves, aborts, tb_errors):
             beam = case["beams"][b]
             words = out["w"][b]
             w_int = [(signed16(x), signed16(x >> 16)) for x in words]
+            if expected is not None and expected.beams[b].cause == CAUSE_CONSTRAINT:
+                # the result that the check refused, tested here on its own
+                result = expected.beams[b]
+                missed = constraint_misses(beam, *result.solved) if result.solved else None
+                verdict(bname + " refused result misses", bool(missed) and missed == result.missed,
+                        f"constraints {missed} missed by the refused result, model {result.missed}")
             if leave is not None and leave[0] == b:
                 kept = len(takes[b])
                 verdict(bname + " writes up to the leave",
@@ -679,8 +750,12 @@ def check(cases, solves, aborts, tb_errors):
             fault = (out["status"] >> (16 + 4 * b)) & 0xF
             if fault:
                 verdict(bname + " fallback", w_int == beam.quiescent and
-                        exponent == beam.quiescent_exp, "fallback weights differ from quiescent")
+                        exponent == beam.quiescent_exp,
+                        f"cause {fault}, fallback weights or Eq differ from the quiescent set")
                 continue
+            missed = constraint_misses(beam, w_int, exponent)
+            verdict(bname + " exact constraint test", not missed,
+                    f"written weights miss constraints {missed} of the exact test")
             c, f = beam.matrices()
             w_ref = scipy.linalg.cho_solve(scipy.linalg.cho_factor(r_loaded), c)
             w_ref = w_ref @ np.linalg.solve(c.conj().T @ w_ref, f)

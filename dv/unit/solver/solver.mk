@@ -4,8 +4,9 @@ SOLVER_BUILD := $(BUILD)/solver
 TEST_TARGETS += test-solver
 
 # The corner cases run in a second simulation of the same build, from random
-# power-up state, and the two coverage files are merged into the one that make
-# coverage reads.
+# power-up state. The constraint check also runs alone on vectors at its
+# tolerance, which the solves do not reach. The coverage files are merged into
+# the one that make coverage reads.
 test-solver:
 	rm -f $(SOLVER_BUILD)/record.txt $(SOLVER_BUILD)/coverage*.dat
 	mkdir -p $(SOLVER_BUILD)
@@ -21,6 +22,14 @@ test-solver:
 	  --work $(SOLVER_BUILD)/corner \
 	  --sim-args "+verilator+rand+reset+2 +verilator+seed+3 \
 	  +verilator+coverage+file+$(SOLVER_BUILD)/coverage_corner.dat $(SOLVER_RUN_ARGS)"
+	verilator --binary --timing --assert -j $(shell nproc) $(COVERAGE_VFLAGS) $(CACHE_VFLAGS) \
+	  -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_check --Mdir $(SOLVER_BUILD)/check_obj_dir -o tb_check \
+	  rtl/solver/ayb_solver_check.v dv/unit/solver/tb_check.sv
+	$(PYTHON) dv/unit/solver/run_check.py --sim $(SOLVER_BUILD)/check_obj_dir/tb_check \
+	  --work $(SOLVER_BUILD)/check \
+	  --sim-args "+verilator+coverage+file+$(SOLVER_BUILD)/coverage_check.dat $(SOLVER_RUN_ARGS)"
 	verilator_coverage --write $(SOLVER_BUILD)/coverage.dat \
-	  $(SOLVER_BUILD)/coverage_main.dat $(SOLVER_BUILD)/coverage_corner.dat
+	  $(SOLVER_BUILD)/coverage_main.dat $(SOLVER_BUILD)/coverage_corner.dat \
+	  $(SOLVER_BUILD)/coverage_check.dat
 	echo "test-solver ok" > $(SOLVER_BUILD)/record.txt
