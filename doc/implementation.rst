@@ -532,17 +532,21 @@ the present configuration and SDC. The notes mark rows that are not:
   to be made.
 - (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
-- (f) From this revision's RTL, in which every signal of the bank port comes
-  from a flop, at 15% utilization with its 8,591 pins on every track of M4, M5
+- (f) From the RTL before the constraint check, in which every signal of the
+  bank port comes from a flop, at 15% utilization with its 8,591 pins on every track of M4, M5
   and M7 (113 um die). Hold repair after the clock tree inserted 1,222
   buffers, and global routing finished with no overflow. ``make synth
-  SYNTH_TOP=ayb_solver_write`` maps this RTL to 17,024 cells (451 flops) with
+  SYNTH_TOP=ayb_solver_write`` mapped that RTL to 17,024 cells (451 flops) with
   +1,441 ps of setup slack at the slow corner before placement, and no output
-  port is reached from an input port without a register. The first attempt,
+  port was reached from an input port without a register. The first attempt,
   on the earlier RTL (17,855 cells) at 2% utilization, left -88 ps after
   global routing on the path from ``buf_t1`` to ``sol_wb_wdata``, which had no
   register, and its detailed routing was killed by the out-of-memory killer at
-  15.2 GB.
+  15.2 GB. With the constraint check the unit maps to 38,943 cells (1,311
+  flops), of which the check (``ayb_solver_check``) has 20,236 and the two
+  converters 1,468, with +966 ps of setup slack at the slow corner before
+  placement and again no output port reached from an input port without a
+  register. This RTL has not been laid out.
 - (g) Second attempt, at 13% utilization (271 um die), where pin placement
   placed all 10,468 pins. Hold repair after the clock tree inserted 566
   buffers, and global routing finished with no overflow. The first attempt

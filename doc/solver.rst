@@ -535,7 +535,13 @@ reaches the port, its last weight and its scale. In four more solves a beam is
 made manual during its writes (beam 0 at its weight 19, as in the example of the
 interface specification, and at its last weight, beam 1 at its first weight and
 at its weight 40), and the words kept, the untouched rest of the shadow and
-SOLVE_CYCLES are checked against the leave rules. The testbench's bank takes a
+SOLVE_CYCLES are checked against the leave rules. In three solves column 1 of a
+beam equals column 0 while f[1] differs from f[0], which gives cause 5 (on beam
+0, on beam 0 made manual at its weight 19, and on beam 1 with random holds), and
+four solves with random constraints and interferers must pass the check. Two
+aborts land in the check pass, one while beam 0 reads C and one while beam 1
+reads its quiescent words. The constraint check also runs alone, on vectors
+with d on and next to the tolerance, against the model's test. The testbench's bank takes a
 write only while its beam is adaptive and its hold is low, checks that each beam is written in
 order and that the done pulse follows its scale write, and the Python side
 predicts every held cycle and SOLVE_CYCLES from the port protocol. The bound

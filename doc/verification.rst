@@ -941,7 +941,9 @@ Solver unit test
 and runs it twice. The first run holds the cases of *Weight solver* (section
 Verification). The second (``run_solver.py --set corner``) starts from random
 power-up state (seed 3) and runs back to back cases that fail at a chosen index
-or in one beam's own solve, with clean solves after them.
+or in one beam's own solve, with clean solves after them. A third run drives the
+constraint check (``ayb_solver_check``) alone, because solves do not reach its
+tolerance (see below).
 
 Every solve is checked against the bit-accurate model (status word, 64 weights
 and exponent of each beam, fallback to the committed quiescent set), and
@@ -953,8 +955,22 @@ exactly 65 writes in order and one done pulse in the cycle after its scale. A
 beam made manual during its writes must keep exactly the words of the leave
 rules. The first run makes beam 0 manual at its weight 19 and at its last
 weight, and beam 1 at its first weight and at its weight 40. A beam that solves is also
-checked against SciPy and its constraints. Each corner case checks that the
-model still gives the pivot index and causes that the case was built for.
+checked against SciPy and its constraints, in double precision and with the
+exact integer test of *Weight solver* (section Constraint check). For a beam
+that the model gives cause 5, the testbench repeats the exact test on the
+result that the model refused and expects the same missed constraints. Cases
+built for an outcome check that the model still gives the pivot index and
+causes that the case was built for. The first run ends with seven such solves:
+
+* column 1 of beam 0 (K = 2) equal to column 0, with f[1] different from f[0],
+  which gives cause 5 on beam 0 alone,
+* the same beam made manual at its weight 19, which reads cause 0 and keeps
+  quiescent words 0 to 19,
+* column 1 of beam 1 (K = 3) equal to column 0, with random holds, cause 5 on
+  beam 1 alone,
+* four solves with random K, look directions, interferers (one to three, 40
+  to 60 dB above the noise) and LOADING 2^16 to 2^20, which must pass the
+  check on both beams.
 
 The diagonal update and the right-hand-side row of index p belong to lane
 p mod 8, so rows 7, 15, ..., 63 are the last lane's. The corner matrices are
@@ -1023,7 +1039,7 @@ built in three ways:
    * - beam 0 K = 4 with column 3 zero, beam 1 K = 4
      - LOADING 2^20
      - cause 2 on beam 0 only, Gram pivot 3
-   * - abort 12,990 clocks after the hand-over, in the bank writes, then K 1 on
+   * - abort 13,502 clocks after the hand-over, in the bank writes, then K 1 on
        both beams
      - LOADING 2^20
      - no write after the abort, then a clean solve
@@ -1041,6 +1057,31 @@ built in three ways:
    * - beam 0 alone with holds at every word
      - LOADING 2^20
      - clean solve, 65 writes taken
+   * - abort 12,990 clocks after the hand-over, while beam 0 reads C (equal
+       columns 0 and 1), then abort 13,430 clocks after it, while beam 1 reads
+       its quiescent words, then K 4 on both beams
+     - LOADING 2^20
+     - no write after either abort, then a clean solve with no check result
+       left from before
+
+The constraint check runs alone in ``tb_check`` (``run_check.py``) on 272 pairs
+of beam passes, beam 0 and then beam 1 after one clear, with the terms in the
+order of the write unit. The expected fault bit of each beam is the bit-exact
+model's test on the same C, W, f, E and K. The vectors are:
+
+* random C, W and f, mostly far from the tolerance, and zero weights, for which
+  d = -f 2^(31 - E),
+* one column with |d| within 10^-5 of 2^37 and the others well inside it, with
+  E from -5 to 31 and any K, so the column near the tolerance may be unchecked,
+* d on and next to the tolerance, for example 2^37 and 2^37 + 1 on either axis,
+  (2^37, 1) and (2^37 - 1, 2^19) against (2^37 - 1, 2^19 - 1), at E = 31, 24,
+  16 and -4 where the grid of d allows,
+* responses beyond the width of P at E = -32, -22 and -21,
+* a flush during beam 0's pass, before and during the squares of a column.
+
+239 of the 544 beam passes miss. A column is given any P by dividing it over
+its first 62 terms and settling the rest on two terms whose weights are 256
+and 1.
 
 The float operators have their own testbench (``make test-fp``), described in
 *Weight solver arithmetic*, section Verification.
@@ -1320,7 +1361,7 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - passed after the checker rules were closed
      - ``make test-model-adaptive``
    * - solver unit test
-     - 193 and 280 checks pass in the two runs, none fail
+     - 469, 378 and 272 checks pass in the three runs, none fail
      - ``make test-solver``
    * - checker faults
      - all 22 rows fire their assertion in the first failing cycle. The
