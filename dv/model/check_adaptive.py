@@ -130,6 +130,8 @@ TEST_CASES = {
     "adapt_meet_done_beam1": "adapt_i1",
     "adapt_meet_meta": "adapt_i1",
     "adapt_hold_sweep": "adapt_i3",
+    "adapt_dependent": "adapt_i1",
+    "adapt_low_power": "adapt_i1",
 }
 
 
@@ -145,8 +147,23 @@ def range_fault(result):
         and beams[0].cause == solver.CAUSE_RANGE and beams[1].cause == solver.CAUSE_NONE
 
 
+def dependent_columns(result):
+    """beam 0 alone falls back on its own, by a Gram pivot or the constraint check"""
+    beam = result.beams[0]
+    return not result.shared_fault and result.beams[1] is None and beam is not None \
+        and beam.cause in (solver.CAUSE_GRAM_PIVOT, solver.CAUSE_CONSTRAINT)
+
+
+def low_power(result):
+    """beam 0 alone solved or refused by the constraint check, nothing else"""
+    beam = result.beams[0]
+    return not result.shared_fault and result.beams[1] is None and beam is not None \
+        and beam.cause in (solver.CAUSE_NONE, solver.CAUSE_CONSTRAINT)
+
+
 # Test name to the model result that its stimulus must reach in every solve
-CORNERS = {"adapt_pivot_last": pivot_last, "adapt_range_fault": range_fault}
+CORNERS = {"adapt_pivot_last": pivot_last, "adapt_range_fault": range_fault,
+           "adapt_dependent": dependent_columns, "adapt_low_power": low_power}
 
 REG = scenario.regmap()
 BEAM_BASE = REG["AYB_REG_BEAM_BASE"]

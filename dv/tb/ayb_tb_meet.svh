@@ -300,12 +300,12 @@ task automatic test_adapt_meet_end();
   meet_write(end_cycle + 5, beam_addr(1, AYB_BEAM_CTRL), 32'h3);
   meet_write(end_cycle + 150, AYB_REG_LOADING, 32'(2 * adapt_loading));
   tick(2000);
-  wr(AYB_REG_SWAP_OFFSET, 32'd27000);
+  wr(AYB_REG_SWAP_OFFSET, 32'd28000);
   adapt_wait_solve();
   adapt_collect(2'b01);
 
   end_cycle = meet_end_cycle(1, AYB_WIN_INTERVAL_MIN);
-  meet_write(end_cycle + 5, AYB_REG_SWAP_OFFSET, 32'd26600);
+  meet_write(end_cycle + 5, AYB_REG_SWAP_OFFSET, 32'd28600);
   adapt_wait_solve();
   adapt_collect(2'b11);
 
