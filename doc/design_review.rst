@@ -432,3 +432,119 @@ first word, with no write lost, doubled or made into a referenced bank; every ro
 of the slot table and the clear of beam 0 in c + 13,120 (SOLVE_CYCLES 13,187);
 the fixed SOLVE_CYCLES values and write phase ends; the earliest weight read,
 which is beam 0's word 0, converted first; COMMIT_BUSY after a solve.
+
+Constraint check and RAM read data
+----------------------------------
+
+Three faults were found after the registered write port, two in the solver and
+one in the covariance estimator. Each was shown by a run that failed on the
+design as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - X1
+     - Beam 0 with K = 2, column 1 of C equal to column 0 and two different
+       responses, LOADING 0x00010000, random lane data. The rounded Gram pivot
+       of the second column is small but positive, so g is divided by rounding
+       noise. The beam reported cause 0 and went live with
+       ``|c_0^H w - f_0|`` = 1.64 against a tolerance of 2^-12.
+     - high
+     - Every beam's 16-bit result is checked exactly against the tolerance
+       before the write phase (*Weight solver*, constraint check). A beam that
+       misses falls back with cause 5. The check runs in a pass of 320 clocks
+       per beam, so the write phase and SOLVE_CYCLES move 512 clocks later
+       (13,743 with both beams).
+     - ``adapt_dependent``, the dependent-column solves of ``test-solver``,
+       the model self-test
+   * - X2
+     - A window of zeros but one sample of 20 on one element, with LOADING 1.
+       The conversion scale is fixed, so the loaded pivots are near 2^-53,
+       products in T flush to zero without a fault, and the beam went live
+       with cause 0 at 108 times the tolerance.
+     - high
+     - The same check. It covers every route to a missed tolerance, because it
+       tests the words that the bank receives.
+     - ``adapt_low_power``, the model self-test
+   * - X3
+     - The estimator added the high halves of a stored row from the RAM output
+       one cycle after the port had taken the write-back of the previous row.
+       Only the project's own RAM model kept its read data through a write.
+       With a model that loads the read data in every enabled cycle, as the
+       ASAP7 macros' models do, most sums were wrong and no fault was raised.
+     - high
+     - Each MAC keeps the stored high halves in a register for p4. The RAM
+       wrappers guarantee the read data in the cycle after the read only, and
+       the project's models now load the read data in every enabled cycle and
+       make it unknown without a read, so a later use fails the tests.
+     - ``test-cov``, every adaptive top-level test, ``adapt_sinr1`` built with
+       ``TB_MACROS=1``
+
+A reviewer who had no part in the check read the requirements, the plan and the
+changed *Weight solver* and interface specification, without the RTL, and worked
+the cases below through them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix or reason for none
+     - covered by
+   * - K1
+     - The tolerance scales with the result's own E. Two constraint columns
+       that differ by 4 LSB per entry, LOADING 0, SH 40, give E = 7 and misses
+       of 0.48 and 0.19 against a tolerance of 0.5, so the beam passes with
+       cause 0 while its weights are 67% off the double-precision solution.
+     - medium
+     - No change. The check holds the specified tolerance exactly, and the
+       accuracy target applies to the requirements' scenarios, whose look and
+       derivative constraints are far from dependent. Listed as a weakness.
+     - not driven at the top level
+   * - K2
+     - The width of d was not given. At E = -32, f 2^63 needs 80 bits.
+     - low
+     - *Weight solver* states it, and that a part above 2^37 faults on its own.
+     - the check's own testbench (``test-solver``)
+   * - K3
+     - *Participation* said a fallback is decided when the back substitution
+       ends, which is not so for a constraint fault.
+     - low
+     - Reworded.
+     - none needed
+   * - K4
+     - The solver unit test listed no case of a constraint fault and none at
+       the tolerance boundary.
+     - low
+     - Added, with d at 2^37 and at 2^37 + 1.
+     - ``test-solver``
+   * - K5
+     - The unit test's abort in the bank writes, 12,990 clocks after the
+       hand-over, now lands in the check pass.
+     - low
+     - That abort moves into the bank writes, and aborts in the check pass are
+       added.
+     - ``test-solver``
+   * - K6
+     - ``adapt_meet_end`` tells which window a SWAP_OFFSET write applies to with
+       offsets of 27,000 and 26,600 samples, which now both fall before the
+       last write, so both swaps go late and look the same.
+     - low
+     - Offsets of 28,000 and 28,600 samples.
+     - ``adapt_meet_end``
+
+Cases worked through that found no fault: the arithmetic of d against the
+tolerance at the boundary and at E = -32 and 31, the 39-bit width of P with every
+part at -32768, saturated weight parts, all-zero weights, stale columns k >= K,
+the configuration store's read port during the pass (no commit copy or prefetch
+can start while a solve is in flight), aborts, clears and reset during the pass,
+the adaptation time (13,743 of 14,400 clocks with SWAP_OFFSET 0), and every
+moved figure of the interface specification.
