@@ -322,9 +322,9 @@ repeated sub-modules and its control part where one slice is over the limit.
      - ``make pnr PNR_TOP=ayb_wbank PNR_PARAMS="NUM_DOF=8"``
    * - covariance estimator
      - one MAC ``ayb_cov_mac`` as a block
-     - 15,638
-     - +626
-     - +98
+     - 15,745
+     - +599
+     - +74
      - +1,252
      - +19
      - yes
@@ -352,11 +352,11 @@ repeated sub-modules and its control part where one slice is over the limit.
      - ``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"``
    * - weight solver
      - control ``ayb_solver_ctrl``
-     - 1,372
-     - +608
-     - +67
-     - +761
-     - +20
+     - 1,463
+     - +514
+     - +66
+     - +725
+     - +21
      - yes
      - 0
      - ``make pnr PNR_TOP=ayb_solver_ctrl``
