@@ -181,11 +181,13 @@ Weaknesses
   stay, except in the run of the top's own netlist, where only the port checker
   stays and the reset mirror checker is dropped.
 * The combiner's tap products stay RTL in ``make gate-reset``.
-* Only the write unit and the control have run at gate level since this
-  revision's change to them. Every other gate-level result was taken with the
-  earlier RTL of those two parts beside the netlist, and the solver's other
-  parts with a testbench that made 9,578 checks in ``adapt_sinr1``, against
-  17,518 now.
+* The covariance estimator's gate-level test and reset check ran from netlists
+  of this revision's estimator RTL, but beside the solver RTL before its
+  constraint check and the testbench of that revision. The solver's write unit
+  and control ran at gate level from this revision's RTL (see the README), and
+  every other gate-level result was taken on earlier RTL of those parts, the
+  solver's other parts with a testbench that made 9,578 checks in
+  ``adapt_sinr1``.
 * ``adapt_sinr1`` never holds the engine's writes and keeps both beams in the
   solve, so it does not reach the held write or the write dropped after a
   beam's clear, which this revision changed. ``adapt_hold_sweep`` (holds
