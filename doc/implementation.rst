@@ -343,12 +343,12 @@ repeated sub-modules and its control part where one slice is over the limit.
    * - covariance estimator
      - ``NUM_MAC=1`` with its 13 RAM macros, MAC and window control as blocks (d)
      - 32,498
-     - first attempt stopped in global routing by congestion between two RAM macros; second run stopped in detailed routing before a result, +727 ps setup at WC and +25 ps hold at BC after global routing, no overflow
-     - 
-     - 
-     - 
-     - no
-     - 
+     - +534
+     - +80
+     - +1,197
+     - +13
+     - yes
+     - 0
      - ``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac ayb_cov_win"``
    * - weight solver
      - control ``ayb_solver_ctrl``
@@ -519,17 +519,16 @@ the present configuration and SDC. The notes mark rows that are not:
   fence, hold repair after the clock tree stopped at its buffer budget with
   37,099 buffers (519 ps of clock skew at WC to the port-fed flops on the die
   edge), and global routing stopped with an overflow of 20 in the 4 um channel
-  where two RAM macros face each other with their pin edges. For the second
-  attempt the macros are placed from ``syn/pnr_cov_macros.tcl``, in two columns
-  on the west and east die edges with their pin edges toward the die edge and
-  the first RAM facing the MAC block across a 30 um channel, the pins are
-  placed by region from ``syn/pnr_cov_pins.tcl``, and clock wires over 60 um are
-  buffered before hold repair (``syn/pnr_cov_cts.tcl``). The clock skew fell to
-  173 ps, hold repair met +24 ps with 27,231 buffers and no setup violation, and
-  global routing finished without overflow. Detailed routing ended its first
-  pass with 11,443 violations at a peak of 20.6 GB, and the run's process was
-  stopped in its second pass, before a result, so the second attempt is still
-  to be made.
+  where two RAM macros face each other with their pin edges. The passing layout
+  places the macros from ``syn/pnr_cov_macros.tcl``, in two columns on the west
+  and east die edges with their pin edges toward the die edge and the first RAM
+  facing the MAC block across a 30 um channel, places the pins by region from
+  ``syn/pnr_cov_pins.tcl``, and buffers clock wires over 60 um before hold
+  repair (``syn/pnr_cov_cts.tcl``). Hold repair after the clock tree inserted
+  28,046 buffers, global routing finished without overflow, and detailed
+  routing took seven passes (12,546, 1,956, 1,264, 32, 2, 2 and 0 violations),
+  42 minutes with six threads at a peak of 22.7 GB, with nothing else of size
+  running. The whole run took 78 minutes.
 - (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
 - (f) From the RTL before the constraint check, in which every signal of the

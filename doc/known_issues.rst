@@ -52,27 +52,6 @@ Missed or unmeasured targets
        beside it, 6 minutes into its first iteration at 10%. The level needs
        more memory for detailed routing than the machine's 24 GB leave beside
        other work.
-   * - layout of the covariance estimator
-     - Partly laid out. Its MAC and window control pass as blocks in this
-       revision, with their abstracts written (``make pnr PNR_TOP=ayb_cov_mac
-       PNR_BLOCK=1``, ``make pnr PNR_TOP=ayb_cov_win PNR_BLOCK=1``). The
-       estimator at ``NUM_MAC=1`` with its 13 RAM macros and both blocks
-       (``make pnr PNR_TOP=ayb_cov PNR_PARAMS="NUM_MAC=1" PNR_MACROS="ayb_cov_mac
-       ayb_cov_win"``, 32,498 cells of its own) has no routed result. Its first
-       attempt stopped in global routing, at an overflow of 20 in a 4 um channel
-       between two RAM pin edges, after 519 ps of clock skew had left 132 hold
-       endpoints at BC (worst -148 ps). The second runs with the macros and pin
-       regions placed from files, with no two RAM pin edges facing each other,
-       and with long clock wires buffered. After the clock tree its skew was
-       173 ps, and hold repair met +24 ps with 27,231 buffers and no setup
-       violation. Global routing finished with no overflow, +727 ps of setup at
-       WC and +25 ps of hold at BC, its best figure so far. Detailed routing
-       ended its first pass with 11,443 violations at a peak of 20.6 GB, which
-       pushed the machine into swap, and the run's process was stopped in its
-       second pass, before a result. That run is therefore no finished attempt,
-       and the second attempt is still to be made. Its detailed routing needs
-       more than 20 GB, nearly all of the machine's memory. The earlier flat attempt was stopped by hand and counts
-       as none.
    * - layout of the solver
      - Partly laid out. The solver has no size parameter, so its parts are laid
        out separately. Its control, sequencer and pivot unit pass in this
@@ -172,6 +151,9 @@ Weaknesses
   multiply-subtract's 461 cells and 7,212 for the pivot's 2,795. Flops placed
   among the macros see clock skew, and the clock reaches the macros, with their
   own internal tree, earlier than it reaches the parent's flops.
+* The covariance estimator's layout at ``NUM_MAC=1`` peaked at 22.7 GB in
+  detailed routing, nearly all of the machine's memory, so it only runs with
+  nothing else of size beside it.
 * Detailed routing of a parent follows its die area more than its cell count. It
   took 6.9 GB for the multiply-subtract and 9.4 GB for the pivot (100 minutes with
   two threads).
