@@ -189,7 +189,7 @@ Uncovered code
    * - ``ayb_solver_ctrl``, a window end while a solve is in flight (1 branch)
      - a window that ends before the previous solve has finished
      - none found. A window lasts at least 16,384 clocks after the previous
-       read-out and the solve takes at most 13,231 clocks, so this may be unreachable.
+       read-out and the solve takes at most 13,743 clocks, so this may be unreachable.
        It stays counted until that is shown.
    * - ``ayb_solver_seq``, the scaler waiting in ``SC_ROWS`` and ``SC_COL``
        (2 branches)

@@ -252,11 +252,11 @@ testbench (``test-cov``).
    * - back substitution
      - 2,050
      - 1,900
-   * - normalization and bank write
-     - 270
+   * - normalization, constraint check and bank write
+     - 782
      - 300
    * - window end to weights live, both beams (``test-top``)
-     - 13,231
+     - 13,743
      - 14,400 (target)
 
 The factorization runs L D L^H without square roots, which needs one reciprocal

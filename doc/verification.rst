@@ -1389,12 +1389,14 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
        of this revision's CI run
      - ``make test-top``
    * - constraints
-     - within 2^(E - 8) for every beam of every solve
+     - within 2^(E - 8) for every beam that goes live with its solution, and
+       cause 5 with the quiescent set for every beam whose refused result the
+       checker finds outside it
      - ``make test-top``
    * - SOLVE_CYCLES and adaptation time
-     - 13,231 with both beams, 13,165 with beam 0 alone, 13,167 with beam 1
-       alone and 13,106 with none, each as specified, so at most 13,231 clocks
-       from window end to weights live
+     - 13,743 with both beams, 13,677 with beam 0 alone, 13,679 with beam 1
+       alone and 13,618 with none, each as specified, so at most 13,743 clocks
+       from window end to weights live with SWAP_OFFSET 0
      - ``make test-top``
    * - streaming entries
      - all 63 runs pass with the exact-cycle streaming model, 798,665 checks,
@@ -1572,9 +1574,9 @@ Figures measured by single tests on the present RTL:
      - 1,124 checks. Beam 1 swaps late to its fallback, SOLVE_STATUS reads 0,
        and BEAM1_FAULT and BEAM1_DISCARD stay clear
    * - ``adapt_hold_sweep``
-     - 5,577 checks in 12 solves. SOLVE_CYCLES reads 13,232, 13,233, 13,235
-       and 13,238 after holds that move the write phase by 1, 2, 4 and 7
-       cycles, and 13,231 after the three holds that move nothing
+     - 5,577 checks in 12 solves. SOLVE_CYCLES reads 13,744, 13,745, 13,747
+       and 13,750 after holds that move the write phase by 1, 2, 4 and 7
+       cycles, and 13,743 after the three holds that move nothing
 
 To show that the exact-cycle rules can fail, we ran altered copies of the
 adaptive checker and the streaming model on the logs of the tests that read

@@ -50,9 +50,9 @@ simulation models, or by synthesis and layout where the row says so.
 | --- | --- | --- | --- |
 | latency, lane ports to beam ports | at most 24 clocks, constant | 18 clocks on every output beat of every top-level test | `make test` (`test-top`) |
 | combiner output | bit-exact to the reference model | bit-exact in every top-level test | `make test` (`test-top`) |
-| adaptation time, window end to weights live | at most 14,400 clocks | 13,231 clocks in every solve with both beams (SOLVE_CYCLES 13,231, and 13,165 with beam 0 alone, as specified) | `make test` (`test-top`) |
-| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 336 solved beams of this revision's CI run | `make test` (`test-top`) |
-| constraint residual | at most 2^(E - 8) | within it for every beam of every solve | `make test` (`test-top`) |
+| adaptation time, window end to weights live | at most 14,400 clocks | 13,743 clocks with SWAP_OFFSET = 0 in every solve with both beams (SOLVE_CYCLES 13,743, and 13,677 with beam 0 alone, as specified) | `make test` (`test-top`) |
+| output SINR against double-precision LCMV | within 0.5 dB | within 0.02 dB in all 351 solved beams of this revision's CI run | `make test` (`test-top`) |
+| constraint residual | at most 2^(E - 8) | within it for every beam that goes live with its solution; the engine checks it exactly and a beam that misses falls back with cause 5 (`adapt_dependent`, `adapt_low_power`) | `make test` (`test-top`, `test-solver`) |
 | solved weights | bit-exact to the solver model | bit-exact in every solve | `make test` (`test-top`, `test-solver`) |
 | covariance sums | exact | bit-exact against exact integer sums | `make test` (`test-cov`) |
 | RTL line and branch coverage | 90% each | see `doc/coverage.rst` | `make coverage` |
@@ -60,7 +60,7 @@ simulation models, or by synthesis and layout where the row says so.
 | solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
 | solver checker assertions | each can fire | 28 of 28 deliberate checker faults fire their named assertion in the first failing cycle (row A15 together with `a_command_when_quiet`; the bank port rows A23 to A28 in a run of their own) | `make mutants-checkers` |
 | mutants | killed or proved equivalent | 37 of 39 rows killed and 2 proved equivalent in this revision's CI run, see `doc/mutants.rst` | `make mutants-ci` |
-| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 850 of 850 runs pass, 830 of them on the revision before the write unit's registered bank port; 104 of 104 reruns of 13 write-phase tests on seeds 3 to 10 pass on the present RTL, see `doc/verification.rst` | `make test-soak SOAK_SEEDS=10` |
+| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | not run on this revision's RTL. The last soak (850 of 850 runs) predates the constraint check, the estimator's MAC change and the checker changes, see `doc/verification.rst` | `make test-soak SOAK_SEEDS=10` |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.0 million cells, 289,564 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
@@ -89,7 +89,7 @@ at WC and BC (`make pnr`).
 | combiner | first adder tree level at full size | missed after two attempts (detailed routing out of memory) |
 | weight bank | `NUM_DOF=8` | pass |
 | covariance estimator | MAC and window control as blocks | pass |
-| covariance estimator | `NUM_MAC=1` with its RAM macros and both blocks | no result yet: first attempt stopped in global routing; second run passed global routing (+727 ps setup, +25 ps hold) and was stopped in detailed routing |
+| covariance estimator | `NUM_MAC=1` with its RAM macros and both blocks | pass |
 | weight solver | control, sequencer, and the float multiplier, adder and fixed-to-float converter as blocks | pass |
 | weight solver | complex multiply-subtract, pivot unit and lane at `TAG_W=13` from float blocks | pass |
 | weight solver | write unit, whole | run on the registered bank port stopped in detailed routing before a result (not an attempt; +1,168 ps setup after global routing); first attempt killed for memory in detailed routing |
