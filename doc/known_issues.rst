@@ -207,15 +207,6 @@ Weaknesses
 * The lane schedule proof's per-lane rules on T have no concurrent assertion of
   their own. Simulation checks only ``a_t_one_writer_per_row`` and
   ``a_t_read_one_beam``.
-* The CI time aim of half an hour is not shown. This revision's ``.ci/run`` took
-  3,049 s (9,240 s of CPU) on 8 cores shared with three layouts and a soak, at a
-  load average of 15 to 24, and the last run on a less loaded machine took
-  1,832 s with 125 of the present 141 top-level runs. The build changes of this
-  revision (one C++ file per compile for the cache, a mutant row on each core,
-  longest runs first, formal groups and test targets side by side) were timed
-  only on single rows and reduced runs. Four top-level mutant rows (M11, M16,
-  M33 and M40) change the model's main header and so still recompile every file
-  (568 to 1,242 s each in this run).
 * ``sw/check_header.py`` does not compare header macros that have no localparam
   (the reset values of SWAP_OFFSET, BEAM_STATUS and CFG_K, ``AYB_INT_ALL`` and the
   field macros).

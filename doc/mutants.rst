@@ -265,9 +265,15 @@ none. M41 swaps the local and the forwarded read data and fires
 ``a_fetch_data``, the formal mirror checker's assertion on forwarded read data.
 The combiner and pre-steering rows now run in ``make mutants-ci`` as well.
 
+The constraint check added lines to the solver control and the write unit, so
+the statements of M03, M09 and M28 moved. Their rows now record the lines where
+the same statements stand (323, 157 and 167), with the old and new text
+unchanged. M03 needs its line, because its text now stands twice in the control.
+
 This revision's ``.ci/run``, in a clean clone, ran all 39 rows in
-``make mutants-ci``: 37 were killed by their named tests, M21 and M24 were proved
-equivalent again by ``zero_operand.eqy``, and none was left unexplained.
+``make mutants-ci`` in 320 s: 37 were killed by their named tests, M21 and M24
+were proved equivalent again by ``zero_operand.eqy``, and none was left
+unexplained.
 
 The result column below quotes the first failure of the run in which each row
 was first killed. M03, M07 and M20 now stop first on the assertions named above.

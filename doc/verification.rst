@@ -1375,7 +1375,7 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - result
      - make target
    * - CI test run
-     - passed, 139 top-level runs (every entry of ``TB_TESTS``) and the unit
+     - passed, 147 top-level runs (every entry of ``TB_TESTS``) and the unit
        testbenches, in this revision's run of ``.ci/run``
      - ``make test``
    * - latency
@@ -1385,7 +1385,7 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - bit-exact in every top-level test
      - ``make test-top``
    * - output SINR
-     - within 0.02 dB of the double-precision solution in all 312 solved beams
+     - within 0.02 dB of the double-precision solution in all 351 solved beams
        of this revision's CI run
      - ``make test-top``
    * - constraints
@@ -1399,13 +1399,13 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
        from window end to weights live with SWAP_OFFSET 0
      - ``make test-top``
    * - streaming entries
-     - all 63 runs pass with the exact-cycle streaming model, 798,665 checks,
-       32 of 32 cover points
-     - ``make test-top`` entries
-   * - adaptive entries, seed 1
-     - all 52 tests pass with the present adaptive checker and no ``KNOWN``
-       check (46 of them give 992,813 checks)
-     - ``make test-top`` entries
+     - all 65 runs pass with the exact-cycle streaming model, 800,493 checks,
+       32 of 32 cover points, in this revision's CI run
+     - ``make test-top``
+   * - adaptive entries
+     - all 82 runs pass with the present adaptive checker and no ``KNOWN``
+       check, 1,741,396 checks, in this revision's CI run
+     - ``make test-top``
    * - model self-test
      - passed after the checker rules were closed
      - ``make test-model-adaptive``
@@ -1430,12 +1430,12 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - all five groups proved
      - ``make formal``
    * - coverage
-     - passed in the CI run, so 32 of 32 cover points hit. Its figures per
-       unit were not recorded (see *Code coverage*)
+     - lines 2,509 of 2,509 (100.0%), branches 1,215 of 1,218 (99.8%), 32 of
+       32 cover points, in this revision's CI run
      - ``make coverage``
    * - mutants
-     - not finished in the CI run, which was stopped. The results in
-       *Mutation test* are those of an earlier full run
+     - 37 of 39 rows killed, M21 and M24 proved equivalent, none left
+       unexplained, in this revision's CI run
      - ``make mutants-ci``
    * - gate level, one test per netlist
      - passes for the solver's write unit and control from netlists of this

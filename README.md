@@ -166,24 +166,21 @@ source file, `make coverage` runs the tests first. The mutant rows run side by
 side, one on each core with two compile jobs each, and share one ccache
 folder under `build/` with the test builds.
 
-This revision's run of `.ci/run` ran on commit 328431b, in a clean clone with an
-empty HOME on the 8-core machine, while three layouts, a ten-seed soak and two
-other test builds ran beside it (a load average of 15 to 24). It took 3,049 s from
-the first target to the summary, not counting the package installs before it,
-and passed every target. The load inflates the wall times by an amount that was
-not measured. After that commit, `adapt_meet_meta` joined the top-level list
-(it passed alone on the final commit) and only documents changed. The half-hour
-aim on 8 cores is not shown by this loaded run (see the known issues).
+This revision's run of `.ci/run` ran on commit 73e9199, in a clean clone with an
+empty HOME on the 8-core machine, beside one layout and two synthesis runs. It
+took 679 s from the first target to the summary, not counting the package
+installs before it, and passed every target. After that commit only documents
+changed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 12 s | 11 s |
-| `make test` (140 top-level runs) | 1,295 s | 3,302 s |
-| `make elab` | 29 s | 32 s |
-| `make coverage` after `make test` | 5 s | 5 s |
-| `make formal` | 59 s | 79 s |
-| `make mutants-ci` (39 rows) | 1,649 s | 5,811 s |
-| total | 3,049 s | 9,240 s |
+| `make lint` | 6 s | 5 s |
+| `make test` (147 top-level runs) | 300 s | 1,908 s |
+| `make elab` | 16 s | 22 s |
+| `make coverage` after `make test` | 3 s | 3 s |
+| `make formal` | 34 s | 49 s |
+| `make mutants-ci` (39 rows) | 320 s | 2,019 s |
+| total | 679 s | 4,006 s |
 
 ## Repository layout
 
