@@ -112,9 +112,8 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` in this revision's run of ``.ci/run``, over 140
-top-level runs (the whole list but ``adapt_meet_meta``, which joined it after
-that run) and the three unit testbenches. It passed, with all 32 cover
+We ran ``make coverage`` in this revision's run of ``.ci/run``, over all 147
+top-level runs and the three unit testbenches. It passed, with all 32 cover
 points hit, and the table below is from that run.
 
 .. list-table::
@@ -132,14 +131,14 @@ points hit, and the table below is from that run.
      - 22 of 22
      - 100.0
    * - common
-     - 18 of 18
+     - 21 of 21
      - 100.0
      - 10 of 10
      - 100.0
    * - cov
-     - 211 of 211
+     - 214 of 214
      - 100.0
-     - 82 of 82
+     - 84 of 84
      - 100.0
    * - ingest
      - 56 of 56
@@ -157,24 +156,24 @@ points hit, and the table below is from that run.
      - 67 of 67
      - 100.0
    * - solver
-     - 1,752 of 1,752
+     - 1,902 of 1,902
      - 100.0
-     - 852 of 855
-     - 99.6
+     - 917 of 920
+     - 99.7
    * - wbank
      - 138 of 138
      - 100.0
      - 82 of 82
      - 100.0
    * - total
-     - 2,353 of 2,353
+     - 2,509 of 2,509
      - 100.0
-     - 1,148 of 1,151
-     - 99.7
+     - 1,215 of 1,218
+     - 99.8
 
 ``ayb_top`` holds only instances and carries no point. Run after ``make test``,
 the target builds and runs nothing and merges the data of those runs, which took
-5 seconds.
+3 seconds.
 
 Uncovered code
 --------------
