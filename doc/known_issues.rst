@@ -117,10 +117,11 @@ Missed or unmeasured targets
        gate-reset-solver-parts``), the sequencers and the shell included, the
        column buffers at 4.6 GB and the lanes at 4.3 GB. The write unit and the
        control were run again in this revision, the other parts before it.
-   * - gate-level reset check of ingest and the covariance estimator
+   * - gate-level reset check of ingest
      - Not run again from this revision's netlists, because in Icarus Verilog
-       they need about 8 and 6 GB (10 to 14 KB a cell), over the 5 GB cap. Both
-       passed earlier from netlists of their present RTL.
+       it needs about 8 GB (10 to 14 KB a cell). It passed earlier from
+       netlists of its present RTL. The covariance estimator's reset check ran
+       from this revision's netlists in a 5.5 GB build and passes.
 
 Weaknesses
 ----------
