@@ -529,8 +529,7 @@ double-precision LCMV solution (``scipy.linalg.cho_factor`` and ``cho_solve``).
 The cases are: K = 1 and 4, K = 2, 3 and 1 after K = 4, two and three interferers,
 zero loading, a full-scale interferer, a dead element with zero loading (shared
 fault at pivot 20), either beam manual, no adaptive beam, a shift out of range,
-dependent constraint columns and a window of almost no power (both give a
-constraint fault or a Gram pivot fault, as the model says), an abort in the
+an abort in the
 factorization and a reset in the back substitution, each followed by a clean
 solve, and holds of the bank. The holds are random on both beams in one solve,
 and in two more they rise and fall at every word of one beam, 0 to 63 and the
