@@ -1519,6 +1519,14 @@ been soaked on that RTL.
 
 Both ran four simulations at a time beside layout runs.
 
+None of these runs is on the present RTL, which adds the constraint check, the
+estimator's registered high halves, the checker changes and the host's random
+read data. On the present RTL every one of the 88 seed-dependent tests ran on
+seeds 3 to 5 (``make test-soak SOAK_FIRST=3 SOAK_SEEDS=3 TB_PAR=3 TB_JOBS=4``,
+revision ``fb74ffc``, whose RTL and testbench are those of this revision). All
+264 runs passed, with 4,449,627 checks and no ``KNOWN`` check, in about 17
+minutes beside a layout and a synthesis run.
+
 Figures measured by single tests on the present RTL:
 
 .. list-table::
