@@ -195,11 +195,9 @@ Weaknesses
   a restart after an abort and of the beams reported (``adapt_abort_restart``,
   ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
-  comes only from ``make test-soak``, which is run by hand outside CI. Every
-  test but ``round_floor`` has passed it on seeds 1 to 10, but only
-  ``adapt_hold_sweep``, ``adapt_meet_meta`` and 13 adaptive tests that meet the
-  write phase have been soaked since the registered bank port of the solver's
-  write unit. The other 70 tests ran on the earlier RTL.
+  comes only from ``make test-soak``, which is run by hand outside CI. On this
+  revision's RTL every test but ``round_floor`` has passed it on seeds 3 to 5
+  only. The ten-seed soak ran on earlier RTL.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
 * Three solver branches are not hit in ``make coverage`` (the control's window
