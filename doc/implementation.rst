@@ -87,16 +87,16 @@ placement; slack of data pins):
      - 8,570
      - +631
    * - covariance estimator
-     - 548,961
-     - 22,440
+     - 552,492
+     - 24,024
      - 13
-     - 82,594
-     - +1,051
+     - 83,614
+     - +1,411
    * - solver
-     - 1,202,594
-     - 111,084
+     - 1,223,057
+     - 111,944
      - 20
-     - 156,147
+     - 158,507
      - +1,064
    * - register file
      - 5,473
@@ -111,10 +111,10 @@ placement; slack of data pins):
      - 1
      - +2,589
    * - whole block
-     - 7,023,321
-     - 289,564
+     - 7,047,315
+     - 292,008
      - 33
-     - 830,028
+     - 833,407
      - +631
 
 The worst path runs from the APB address (``paddr``) through the register file's

@@ -22,7 +22,7 @@ Missed or unmeasured targets
      - reason
    * - full-size synthesis
      - ``make synth`` synthesizes the whole block in parts and times the stitched
-       netlist (7.02 million cells, 289,457 flops, 33 macros). The repeated
+       netlist (7.05 million cells, 292,008 flops, 33 macros). The repeated
        parts (tap product, ingest calibration and alignment line, covariance
        MAC, solver lane) enter that run as timing models, because their flat
        copies do not fit the timer's 7 GB beside the rest. Every unit has
