@@ -35,7 +35,8 @@ the adaptive engine (covariance estimator and weight solver).
   sums, 33 complex MACs per clock on one-port RAM.
 - Weight solver: own 32-bit floating-point format, Cholesky with the constraint
   columns appended, per-beam Gram solve, back substitution and block-exponent
-  normalization, quiescent fallback.
+  normalization, an exact check of every 16-bit result against its constraints,
+  quiescent fallback.
 - APB4 register file with PSTRB, PPROT, PSLVERR and a level interrupt, and a C
   register header (`sw/ayb_regs.h`).
 
