@@ -196,8 +196,7 @@ Weaknesses
   ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI. On this
-  revision's RTL every test but ``round_floor`` has passed it on seeds 3 to 5
-  only. The ten-seed soak ran on earlier RTL.
+  revision's RTL every test but ``round_floor`` has passed it on seeds 3 to 10.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
 * Three solver branches are not hit in ``make coverage`` (the control's window

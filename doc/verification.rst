@@ -1522,10 +1522,12 @@ Both ran four simulations at a time beside layout runs.
 None of these runs is on the present RTL, which adds the constraint check, the
 estimator's registered high halves, the checker changes and the host's random
 read data. On the present RTL every one of the 88 seed-dependent tests ran on
-seeds 3 to 5 (``make test-soak SOAK_FIRST=3 SOAK_SEEDS=3 TB_PAR=3 TB_JOBS=4``,
-revision ``fb74ffc``, whose RTL and testbench are those of this revision). All
-264 runs passed, with 4,449,627 checks and no ``KNOWN`` check, in about 17
-minutes beside a layout and a synthesis run.
+seeds 3 to 10, beside the CI seeds 1 and 2, in two runs on revision ``fb74ffc``,
+whose RTL and testbench are those of this revision: ``make test-soak
+SOAK_FIRST=3 SOAK_SEEDS=3 TB_PAR=3 TB_JOBS=4`` (264 runs, 4,449,627 checks,
+about 17 minutes) and ``make test-soak SOAK_FIRST=6 SOAK_SEEDS=5`` with the same
+options (440 runs, 7,422,604 checks, about 27 minutes), both beside a layout.
+All 704 runs passed with no ``KNOWN`` check.
 
 Figures measured by single tests on the present RTL:
 
