@@ -411,14 +411,14 @@ repeated sub-modules and its control part where one slice is over the limit.
      - 0
      - ``make pnr PNR_TOP=ayb_fp_cmsub PNR_MACROS="ayb_fp_mul ayb_fp_add"``
    * - weight solver
-     - write unit ``ayb_solver_write`` (f)
-     - 17,024
-     - run on the registered port stopped in detailed routing before a result, not counted as an attempt, +1,168 ps setup at WC and hold repaired to the 25 ps margin after global routing
-     - 
-     - 
-     - 
-     - no
-     - 
+     - write unit ``ayb_solver_write`` with its constraint check (f)
+     - 38,943
+     - +523
+     - +48
+     - +1,210
+     - +2
+     - yes
+     - 0
      - ``make pnr PNR_TOP=ayb_solver_write``
    * - weight solver
      - pivot unit from multiplier and adder blocks
@@ -531,21 +531,21 @@ the present configuration and SDC. The notes mark rows that are not:
   running. The whole run took 78 minutes.
 - (e) Laid out before a parent's grid joined the RAM macros' M4 supply pins. It
   has no RAM macros, so its grid is the same.
-- (f) From the RTL before the constraint check, in which every signal of the
-  bank port comes from a flop, at 15% utilization with its 8,591 pins on every track of M4, M5
-  and M7 (113 um die). Hold repair after the clock tree inserted 1,222
-  buffers, and global routing finished with no overflow. ``make synth
-  SYNTH_TOP=ayb_solver_write`` mapped that RTL to 17,024 cells (451 flops) with
-  +1,441 ps of setup slack at the slow corner before placement, and no output
-  port was reached from an input port without a register. The first attempt,
-  on the earlier RTL (17,855 cells) at 2% utilization, left -88 ps after
-  global routing on the path from ``buf_t1`` to ``sol_wb_wdata``, which had no
-  register, and its detailed routing was killed by the out-of-memory killer at
-  15.2 GB. With the constraint check the unit maps to 38,943 cells (1,311
-  flops), of which the check (``ayb_solver_check``) has 20,236 and the two
-  converters 1,468, with +966 ps of setup slack at the slow corner before
-  placement and again no output port reached from an input port without a
-  register. This RTL has not been laid out.
+- (f) From this revision's RTL, with the constraint check (``ayb_solver_check``,
+  20,236 of the 38,943 cells) and every signal of the bank port from a flop, at
+  15% utilization on a 171 um die. Hold repair after the clock tree inserted
+  2,581 buffers, global routing finished with no overflow and no setup
+  violation, and detailed routing took seven passes (6,136, 623, 341, 12, 1, 1
+  and 0 violations), 23 minutes with four threads at a peak of 18.5 GB. The
+  whole run took 81 minutes. ``make synth SYNTH_TOP=ayb_solver_write`` maps the
+  unit to 38,943 cells (1,311 flops) with +966 ps of setup slack at the slow
+  corner before placement, and no output port is reached from an input port
+  without a register. The two earlier attempts were on earlier RTL without the
+  check: the first (17,855 cells, no register on the bank port, 2%
+  utilization) left -88 ps after global routing on the path from ``buf_t1`` to
+  ``sol_wb_wdata`` and was killed by the out-of-memory killer in detailed
+  routing at 15.2 GB, and the second (17,024 cells) ended without a result in
+  detailed routing.
 - (g) Second attempt, at 13% utilization (271 um die), where pin placement
   placed all 10,468 pins. Hold repair after the clock tree inserted 566
   buffers, and global routing finished with no overflow. The first attempt

@@ -65,19 +65,11 @@ Missed or unmeasured targets
        detailed placement could not legalize. Back substitution from its
        multiplier blocks (17,658 cells, 10,468 ports) failed its first attempt
        in pin placement at 40% utilization. Its second, at 13% (a 271 um die),
-       placed every pin and was still in detailed routing when this revision's
-       results were taken, so it ended without a result and is not counted as
-       an attempt. Global routing left no overflow, +664 ps of setup slack at WC and
+       placed every pin and was still in detailed routing when an earlier
+       revision's results were taken, so it ended without a result and is not
+       counted as an attempt. Global routing left no overflow, +664 ps of setup slack at WC and
        hold at the 25 ps margin.
-       The write unit's first attempt, on the earlier RTL whose bank port had no
-       register (17,855 cells, 8,591 ports), left -88 ps after global routing on
-       that port path and was killed by the out-of-memory killer in detailed
-       routing at 15.2 GB, at 2% utilization on a 308 um die. Its second, on this
-       revision's RTL with the registered port (17,024 cells), at 15% with pins
-       on every track of M4, M5 and M7 (113 um die), was still in detailed
-       routing when this revision's results were taken, so it ended without a
-       result and is not counted as an attempt. Global routing left no overflow,
-       +1,168 ps of setup slack at WC and hold at the 25 ps margin.
+       The write unit with its constraint check (38,943 cells) passes whole.
        The lane at ``TAG_W=13`` passes from its 8 float blocks and 2 RAM
        macros (25,046 cells of its own).
        The load from its multiplier, adder and converter blocks (11,967 cells of
@@ -265,10 +257,11 @@ Weaknesses
 * ``adapt_abort`` reads its shadows while the beams are adaptive, where the
   adaptive checker compares nothing, so only ``adapt_meet_abort_both`` checks
   the shadow words that an abort leaves.
-* Hold slack at the fast corner after routing sits at +9 to +23 ps in this
-  revision's layouts (the pivot's +9 ps on the input path from
-  ``gram_value[13]``, pre-steering's +10 ps, the float adder block's +16 ps and
-  the weight bank's +17 ps among them), under the 25 ps
+* Hold slack at the fast corner after routing sits at +2 to +23 ps in the
+  layouts (the write unit's +2 ps, the pivot's +9 ps on the input path from
+  ``gram_value[13]``, pre-steering's +10 ps, the estimator's +13 ps at
+  ``NUM_MAC=1``, the float adder block's +16 ps and the weight bank's +17 ps
+  among them), under the 25 ps
   margin to which the clock tree stage repairs it, because extraction after
   routing moves it. No layout has negative hold.
 * Once a write to ENGINE_CTRL has set RUN, SINGLE or ABORT, the streaming model

@@ -93,7 +93,7 @@ at WC and BC (`make pnr`).
 | covariance estimator | `NUM_MAC=1` with its RAM macros and both blocks | pass |
 | weight solver | control, sequencer, and the float multiplier, adder and fixed-to-float converter as blocks | pass |
 | weight solver | complex multiply-subtract, pivot unit and lane at `TAG_W=13` from float blocks | pass |
-| weight solver | write unit, whole | run on the registered bank port stopped in detailed routing before a result (not an attempt; +1,168 ps setup after global routing); first attempt killed for memory in detailed routing |
+| weight solver | write unit with its constraint check, whole | pass |
 | weight solver | back substitution from float blocks | second run stopped in detailed routing before a result (not an attempt), past global routing with no overflow and positive setup and hold |
 | weight solver | load and reciprocal square root from float blocks | not laid out yet |
 | weight solver | configuration store, Gram unit, column buffers | not laid out: their own logic stays above 40,000 cells; +517, +679 and +1,133 ps of setup slack at WC before placement (`make synth`) |
