@@ -849,8 +849,8 @@ cells get a lower core utilization in ``syn/config.mk`` than the 40% default, so
 that the die edge holds every pin: 15% for the register file and the weight bank,
 25% for the covariance estimator, 13% for back substitution (10,468 ports),
 8% for an adder tree level, whose widest
-instance has 6,401 ports, and 15% for the solver's write unit, whose 8,591 pins
-take every track on M4, M5 and M7. The layouts ran with ``NUM_CORES`` of 2 to 4
+instance has 6,401 ports, and 15% for the solver's write unit, whose 8,856 pins
+need a die edge of that length. The layouts ran with ``NUM_CORES`` of 2 to 6
 on a 24 GB machine shared with other jobs. Detailed routing took 5.2 GB for the
 combiner lane and 8.0 GB for the weight bank (about 2 hours each with two
 threads), and more than 13 GB for the first adder tree level and 15.2 GB for
