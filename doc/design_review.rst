@@ -486,9 +486,9 @@ design as it stood.
      - ``test-cov``, every adaptive top-level test, ``adapt_sinr1`` built with
        ``TB_MACROS=1``
 
-A reviewer who had no part in the check read the requirements, the plan and the
-changed *Weight solver* and interface specification, without the RTL, and worked
-the cases below through them.
+The check then went through a review that had no part in it. The review saw the
+requirements, the plan and the changed *Weight solver* and interface
+specification, without the RTL, and worked the cases below through them.
 
 .. list-table::
    :header-rows: 1
