@@ -144,6 +144,16 @@ Weaknesses
   multiply-subtract's 461 cells and 7,212 for the pivot's 2,795. Flops placed
   among the macros see clock skew, and the clock reaches the macros, with their
   own internal tree, earlier than it reaches the parent's flops.
+* The constraint check holds the specified tolerance 2^(E - 8), which scales
+  with the result's own exponent. Two constraint columns that differ by a few
+  LSB per entry, with no loading and a large E, can pass the check with cause 0
+  while the weights are far from the double-precision solution (a worked case
+  of the design review gives misses of 0.48 and 0.19 against a tolerance of 0.5
+  and weights 67% off). No top-level test drives such a set. The requirements'
+  scenarios use look and derivative constraints that are far from dependent.
+* The constraint check made the write phase 512 clocks later, so the adaptation
+  time with SWAP_OFFSET 0 is 13,743 of 14,400 clocks, and a SWAP_OFFSET below
+  27,486 samples now always swaps late at the last write.
 * The covariance estimator's layout at ``NUM_MAC=1`` peaked at 22.7 GB in
   detailed routing, nearly all of the machine's memory, so it only runs with
   nothing else of size beside it.
