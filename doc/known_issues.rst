@@ -152,8 +152,9 @@ Weaknesses
   and weights 67% off). No top-level test drives such a set. The requirements'
   scenarios use look and derivative constraints that are far from dependent.
 * The constraint check made the write phase 512 clocks later, so the adaptation
-  time with SWAP_OFFSET 0 is 13,743 of 14,400 clocks, and a SWAP_OFFSET below
-  27,486 samples now always swaps late at the last write.
+  time with SWAP_OFFSET 0 is 13,743 of 14,400 clocks. A SWAP_OFFSET below twice
+  a beam's last shadow write in clocks (27,354 samples for beam 0, 27,486 for
+  beam 1 with both beams taking part) swaps that beam late, at its last write.
 * The covariance estimator's layout at ``NUM_MAC=1`` peaked at 22.7 GB in
   detailed routing, nearly all of the machine's memory, so it only runs with
   nothing else of size beside it.
