@@ -235,14 +235,20 @@ gate-test-%: $(ADAPT_DIR)/seed1/adapt_i3.info
 	  wrappers="$(abspath $(GATE_BUILD))/$*/blocks/$$module/$$module.sv $$wrappers"; \
 	  libraries="$(abspath $(GATE_BUILD))/$*/blocks/$$module/lib$$module.a $$libraries"; \
 	done; echo "$$wrappers" > $(GATE_BUILD)/$*/wrappers.f; echo "$$libraries" > $(GATE_BUILD)/$*/libraries.f
+	splits="$$(sed -n 's/^  wire \\\([A-Za-z0-9_]*\)\[\([0-9]*\)\] ;$$/\1 \2/p' $(GATE_BUILD)/$*/$*.rest.v \
+	  | awk '{ if ($$2 + 1 > width[$$1]) width[$$1] = $$2 + 1 } END { for (net in width) print net ":" width[net] }')"; \
 	for checker in $(TB_CHECKERS); do \
-	  awk -v unbound="$(call gate_unbound,$*)" -v bound="$(GATE_KEPT_BINDS.$*)" \
+	  awk -v unbound="$(call gate_unbound,$*)" -v bound="$(GATE_KEPT_BINDS.$*)" -v splits="$$splits" \
 	    'BEGIN { n = split(unbound, names, " "); for (i = 1; i <= n; i++) drop[names[i]] = 1; \
-	       n = split(bound, names, " "); for (i = 1; i <= n; i++) keep[names[i]] = 1 } \
-	     /^bind / { skip = ($$2 in drop) && !($$3 in keep); \
+	       n = split(bound, names, " "); for (i = 1; i <= n; i++) keep[names[i]] = 1; \
+	       n = split(splits, names, " "); for (i = 1; i <= n; i++) { split(names[i], f, ":"); bits[f[1]] = f[2] } } \
+	     /^bind / { skip = ($$2 in drop) && !($$3 in keep); kept = ($$2 in drop) && ($$3 in keep); \
 	       if (skip) print FILENAME ": " $$2 " " $$3 > "/dev/stderr" } \
+	     kept { for (net in bits) if (index($$0, "(" net ")")) { cat = ""; \
+	       for (b = bits[net] - 1; b >= 0; b--) cat = cat "\\" net "[" b "] " (b ? ", " : ""); \
+	       sub("\\(" net "\\)", "({" cat "})") } } \
 	     !skip { print } \
-	     skip && /^\);/ { skip = 0 }' $$checker > $(GATE_BUILD)/$*/checkers/$$(basename $$checker); \
+	     /^\);/ { skip = 0; kept = 0 }' $$checker > $(GATE_BUILD)/$*/checkers/$$(basename $$checker); \
 	done 2> $(GATE_BUILD)/$*/dropped_binds.txt
 	ulimit -v $$(($(GATE_MEMORY_GB) << 20)); /usr/bin/time -v -o $(GATE_BUILD)/$*/build.time \
 	  timeout $(GATE_BUILD_TIMEOUT) sh -c 'verilator $(GATE_VFLAGS) -fno-dfg \
