@@ -9,17 +9,7 @@ fails on a listed issue prints ``KNOWN`` with the issue's name and does not fail
 Failing checks
 --------------
 
-``make gate-test-ayb_solver_shell``, which runs outside CI, fails in this
-revision on a fault of the gate-level harness, not of the design. The solver
-checker stays bound to the shell's netlist and reads ``ctl_part``, which the
-netlist splits into the single bits ``\ctl_part[0]`` and ``\ctl_part[1]``. The
-bind then connects an implicit one-bit net (Verilator's IMPLICIT warning), and
-``a_no_write_after_leave`` fires at the first engine write of ``adapt_sinr1``.
-With that one connection made to the two bits by hand in a copy of the build,
-the same netlist passes ``adapt_sinr1`` (17,518 checks) and ``adapt_dependent``
-seed 2 (16,291 checks, cause 5). The harness must connect split nets of a kept
-bind. The shell's reset check (``make gate-reset-ayb_solver_shell``) passes, 75
-cycles.
+No check fails in this revision.
 
 Missed or unmeasured targets
 ----------------------------

@@ -1328,8 +1328,10 @@ solver's parts one at a time.
 
 Checkers bound inside a unit look at nets that synthesis renames or removes, so
 their binds are dropped from that build and listed in ``dropped_binds.txt``.
-The solver's shell keeps ``ayb_solver_chk``, which reads only the solver's
-ports, and drops ``ayb_solver_sched_chk``. ``ayb_solver_seq_chk`` stays bound to
+The solver's shell keeps ``ayb_solver_chk``, which reads the solver's ports and
+nets between its parts, and drops ``ayb_solver_sched_chk``. A net of a kept bind
+that the netlist splits into single bits (``ctl_part``) is connected bit by
+bit. ``ayb_solver_seq_chk`` stays bound to
 the glue module ``dv/gate/ayb_solver_seq.v``, which instantiates the netlist of
 its ``LANE`` (one mapped part per ``LANE`` value).
 

@@ -65,7 +65,7 @@ simulation models, or by synthesis and layout where the row says so.
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.05 million cells, 292,008 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
-| one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of this revision's RTL for the covariance estimator, the solver's write unit with its constraint check, and the solver control (`adapt_sinr1`, 17,518 checks each, builds at most 0.5 GB), and for the solver's shell only by hand, because `make gate-test-ayb_solver_shell` fails on a binding fault of the harness (see the known issues); the write unit's and the control's netlists also pass `adapt_dependent` seed 2 and `adapt_low_power` seed 1 (cause 5), and the write unit's `adapt_hold_sweep` and `adapt_clear_both`. The estimator ran beside the solver RTL before its constraint check. The other units and solver parts pass from netlists of their present RTL, made before this revision: the top's own logic and the register file (`random_config`, `regs_strobe`), weight bank (`swap_manual`), pre-steering, ingest and the combiner with all 256 tap products (`random_config`), and every other solver part one at a time (`adapt_sinr1`), every build at most 3.8 GB. Not run for the whole solver in one netlist, see the known issues | `make gate-test`, `make gate-test-solver-parts` |
+| one top-level test with a unit's netlist in place of its RTL | passes | passes from netlists of this revision's RTL for the covariance estimator, the solver's write unit with its constraint check, the solver control and the solver's shell (`adapt_sinr1`, 17,518 checks each, builds at most 0.5 GB); the write unit's and the control's netlists also pass `adapt_dependent` seed 2 and `adapt_low_power` seed 1 (cause 5), and the write unit's `adapt_hold_sweep` and `adapt_clear_both`. The estimator ran beside the solver RTL before its constraint check. The other units and solver parts pass from netlists of their present RTL, made before this revision: the top's own logic and the register file (`random_config`, `regs_strobe`), weight bank (`swap_manual`), pre-steering, ingest and the combiner with all 256 tap products (`random_config`), and every other solver part one at a time (`adapt_sinr1`), every build at most 3.8 GB. Not run for the whole solver in one netlist, see the known issues | `make gate-test`, `make gate-test-solver-parts` |
 | control outputs after reset from unknown state, gate level | known in every cycle | known in all 75 checked cycles from netlists of this revision's RTL of the covariance estimator (build 5.5 GB), the solver's write unit, the control and the solver's shell. Known in all 75 checked cycles of the earlier runs from netlists of the present RTL of the top, register file, weight bank, pre-steering, combiner with RTL tap products and every other solver part one at a time, every build at most 4.6 GB. Ingest passed in an earlier run from netlists of its present RTL. No result for the whole solver, see the known issues | `make gate-reset`, `make gate-reset-solver-parts` |
 
 ### Synthesis and layout
