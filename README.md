@@ -171,7 +171,7 @@ This revision's run of `.ci/run` ran on commit 73e9199, in a clean clone with an
 empty HOME on the 8-core machine, beside one layout and two synthesis runs. It
 took 679 s from the first target to the summary, not counting the package
 installs before it, and passed every target. After that commit only documents
-changed.
+and the gate-level harness in `dv/gate/gate.mk`, which CI does not run, changed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
