@@ -501,7 +501,8 @@ Features
        ``adapt_commit_rules``, ``adapt_partial_update``, ``adapt_meet_commit``,
        ``adapt_meet_point``, ``adapt_meet_point_both``, ``adapt_meet_solve_end``,
        ``adapt_meet_solve_end_beam1``, ``adapt_commit_bound``,
-       ``adapt_commit_gap``, ``adapt_commit_point``, ``regs_refuse``
+       ``adapt_commit_gap``, ``adapt_commit_point``, ``adapt_abort_commit``,
+       ``regs_refuse``
    * - solve, status and beams reported (*Solve and result*)
      - ``adapt_time``, ``adapt_status_change``, ``adapt_leave_fault``,
        ``adapt_meet_done``, ``adapt_meet_done_beam1``, ``adapt_meet_done_both``,
@@ -513,7 +514,8 @@ Features
        unit corner set
    * - abort (*Abort*)
      - ``adapt_abort``, ``abort_engine``, ``adapt_meet_abort_both``,
-       ``adapt_meet_done``, ``adapt_abort_restart``, ``adapt_meet_meta``
+       ``adapt_meet_done``, ``adapt_abort_restart``, ``adapt_meet_meta``,
+       ``adapt_abort_commit``
    * - APB access and the register map (*APB access*, *Registers*)
      - ``regs_basic``, ``regs_map``, ``regs_strobe``, ``regs_strobe_qw``,
        ``regs_strobe_c``, ``regs_refuse``, ``regs_live``, ``scale_strobe``,
@@ -885,6 +887,13 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
      - 1
      - a commit taken at a start beat as configuration point, with and without
        an abort before its copy
+   * - ``adapt_abort_commit``
+     - 1, 2
+     - ABORT written with RUN kept set: a commit waiting for a solve at the
+       abort, commits accepted 4, 5, 40 and 3,000 cycles after an abort in
+       mid-window, each with COMMIT_BUSY read back to back where it clears,
+       then RUN set again from 0 with a commit waiting for the configuration
+       point
    * - ``adapt_status_edges``
      - 1
      - engine status bits, AUTO, LIVE, LIVE_W and COMMIT_BUSY read one cycle

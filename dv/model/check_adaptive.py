@@ -132,6 +132,7 @@ TEST_CASES = {
     "adapt_hold_sweep": "adapt_i3",
     "adapt_dependent": "adapt_i1",
     "adapt_low_power": "adapt_i1",
+    "adapt_abort_commit": "adapt_i3",
 }
 
 

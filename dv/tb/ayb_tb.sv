@@ -513,6 +513,7 @@ module ayb_tb;
     `include "ayb_tb_interval.svh"
     `include "ayb_tb_hold.svh"
     `include "ayb_tb_constraint.svh"
+    `include "ayb_tb_abort_commit.svh"
   endclass
 
   // MAIN

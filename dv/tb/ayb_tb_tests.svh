@@ -686,6 +686,7 @@ task automatic run_test(string name);
       if (!known) run_interval_test(name, known);
       if (!known) run_hold_test(name, known);
       if (!known) run_constraint_test(name, known);
+      if (!known) run_abort_commit_test(name, known);
       if (!known) fail($sformatf("unknown test '%s'", name));
     end
   endcase

@@ -124,6 +124,7 @@ TB_TESTS += adapt_meet_meta:1
 TB_TESTS += adapt_hold_sweep:1
 TB_TESTS += swap_disabled_arm:1 swap_disabled_arm:2
 TB_TESTS += adapt_dependent:1 adapt_dependent:2 adapt_low_power:1 adapt_low_power:2
+TB_TESTS += adapt_abort_commit:1 adapt_abort_commit:2
 
 # SOAK (outside CI)
 # Every test whose stimulus depends on +SEED, on SOAK_SEEDS seeds from SOAK_FIRST.
