@@ -154,6 +154,34 @@ input to a zero exponent with fraction 0 (gold) and fraction 1 (gate) and shows
 that every output is the same. The same proof with the tied exponent set to 1
 fails, as it must.
 
+Reported faults
+---------------
+
+A fault found outside the draw, after it had passed every test of CI, gets a
+row in ``dv/mutants/reported_faults.tsv``. That table has the same format and
+its rows are deliberate test bugs as well. Each names the test added for it.
+``make mutants-ci`` and ``make mutants`` run it after the drawn rows, in
+``build/mutants/reported_faults``, and fail when one of its rows is neither
+killed nor explained. Its rows do not count toward the drawn ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 63
+
+   * - row
+     - fault
+     - test and result
+   * - R01
+     - solver control, RUN arming: ``if (!ctl_run_q)`` becomes
+       ``if (!(!ctl_run_q))``, so the engine is armed again in the second
+       cycle after an abort taken with RUN kept set
+     - ``adapt_abort_commit``. The engine must stay idle after such an abort, so
+       a commit accepted 4 or more cycles after it must take effect 257 cycles
+       after its request. With the fault COMMIT_BUSY stays set and the next
+       configuration write is refused (seeds 1 and 2, 936 failed checks each,
+       with ``make test-top TB_TESTS="adapt_abort_commit:1 adapt_abort_commit:2"``
+       on a copy with the fault)
+
 Results
 -------
 

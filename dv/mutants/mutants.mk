@@ -6,11 +6,18 @@ MUTANTS_RUN := $(PYTHON) scripts/mutants.py run --build $(BUILD) --build-jobs 2
 
 .PHONY: mutants mutants-ci
 
+# Faults reported from outside the draw run from a table of their own, in CI
+# as well. Both tables run even when the first fails, and the target fails if
+# either does.
+REPORTED_FAULTS := dv/mutants/reported_faults.tsv
+
 mutants:
-	$(MUTANTS_RUN)
+	status=0; $(MUTANTS_RUN) || status=1; \
+	$(MUTANTS_RUN) --table $(REPORTED_FAULTS) || status=1; exit $$status
 
 mutants-ci:
-	$(MUTANTS_RUN) --units "$(MUTANTS_CI_UNITS)"
+	status=0; $(MUTANTS_RUN) --units "$(MUTANTS_CI_UNITS)" || status=1; \
+	$(MUTANTS_RUN) --table $(REPORTED_FAULTS) || status=1; exit $$status
 
 # Checker faults, outside CI: each row must make its named assertion fire. One
 # row at a time, so the builds stay at two compile jobs. A row's simulation runs
