@@ -176,9 +176,9 @@ killed nor explained. Its rows do not count toward the drawn ones.
        ``if (!(!ctl_run_q))``, so the engine is armed again in the second
        cycle after an abort taken with RUN kept set
      - ``adapt_abort_commit``. The engine must stay idle after such an abort, so
-       a commit accepted 4 or more cycles after it must take effect 257 cycles
+       a commit accepted 3 or more cycles after it must take effect 257 cycles
        after its request. With the fault COMMIT_BUSY stays set and the next
-       configuration write is refused (seeds 1 and 2, 936 failed checks each,
+       commit is refused (seeds 1 and 2, 706 of 5,485 checks failed in each,
        with ``make test-top TB_TESTS="adapt_abort_commit:1 adapt_abort_commit:2"``
        on a copy with the fault)
 

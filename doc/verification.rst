@@ -890,10 +890,11 @@ These tests are checked by the adaptive checker. Scenarios ``adapt_i1`` to
    * - ``adapt_abort_commit``
      - 1, 2
      - ABORT written with RUN kept set: a commit waiting for a solve at the
-       abort, commits accepted 4, 5, 40 and 3,000 cycles after an abort in
-       mid-window, each with COMMIT_BUSY read back to back where it clears,
-       then RUN set again from 0 with a commit waiting for the configuration
-       point
+       abort (three rounds), commits taken 3, 4, 5, 6 and 40 cycles after an
+       abort in a window and 4,000 and 17,280 cycles after the last one, each
+       with COMMIT_BUSY read back to back where it clears, then RUN set again
+       from 0 with a commit waiting for the configuration point, and last RUN
+       and ABORT written together with RUN low
    * - ``adapt_status_edges``
      - 1
      - engine status bits, AUTO, LIVE, LIVE_W and COMMIT_BUSY read one cycle

@@ -593,7 +593,8 @@ class Checker:
         if addr == REG["AYB_REG_ENGINE_CTRL"]:
             if data & 4 or (self.run and not data & 1):
                 self.abort(cycle)
-            if data & 1 and not self.run:
+            # RUN written together with ABORT starts no window
+            if data & 1 and not self.run and not data & 4:
                 self.start_request = True
                 self.run_due = True
             if data & 2 and not self.run and not data & 5 and self.window is None \
