@@ -199,7 +199,15 @@ Weaknesses
   ``adapt_leave_fault``), ``adapt_interval_behind`` and the tests of meeting points (``meet_reset_hold`` and
   the ``adapt_meet_*`` and ``adapt_gap_*`` tests) on one. Wider seed coverage
   comes only from ``make test-soak``, which is run by hand outside CI. On this
-  revision's RTL every test but ``round_floor`` has passed it on seeds 3 to 10.
+  revision's RTL every test but ``round_floor`` has passed it on seeds 3 to 10
+  (``adapt_abort_commit`` in a run of its own, ``make test-soak
+  SOAK_TESTS=adapt_abort_commit SOAK_FIRST=3 SOAK_SEEDS=8``, 8 of 8 passed).
+* The adaptive checker takes the engine as busy already in the cycle in which
+  a write that sets RUN is taken, where *Beam configuration* makes it busy
+  from the next cycle. A commit that waits for a solve whose end leaves the
+  engine idle in exactly that cycle would be expected to wait, where the
+  specification starts its copy at once. No test in CI takes RUN in that
+  cycle, so CI does not check the RTL there.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
 * Three solver branches are not hit in ``make coverage`` (the control's window

@@ -61,7 +61,7 @@ simulation models, or by synthesis and layout where the row says so.
 | solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
 | solver checker assertions | each can fire | 28 of 28 deliberate checker faults fire their named assertion in the first failing cycle (row A15 together with `a_command_when_quiet`; the bank port rows A23 to A28 in a run of their own), in runs made before this revision's constraint check, not repeated since | `make mutants-checkers` |
 | mutants | killed or proved equivalent | 37 of 39 rows killed and 2 proved equivalent in this revision's CI run, see `doc/mutants.rst` | `make mutants-ci` |
-| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 704 of 704 runs pass on this revision's RTL, seeds 3 to 10 of all 88 tests, beside CI's seeds 1 and 2, see `doc/verification.rst` | `make test-soak SOAK_FIRST=3 SOAK_SEEDS=8` (run as seeds 3 to 5 and 6 to 10) |
+| soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 712 of 712 runs pass on this revision's RTL, seeds 3 to 10 of all 89 tests (`adapt_abort_commit` in a run of its own), beside CI's seeds 1 and 2, see `doc/verification.rst` | `make test-soak SOAK_FIRST=3 SOAK_SEEDS=8` (run as seeds 3 to 5 and 6 to 10) |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.05 million cells, 292,008 flops, 33 macros | `make synth` |
 | paths from an input port to an output port without a register | none | none (0 output ports reached) | `make synth` |
