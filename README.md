@@ -60,7 +60,7 @@ simulation models, or by synthesis and layout where the row says so.
 | formal properties | proved | 5 groups proved by k-induction or PDR | `make formal` |
 | solver lane schedule | proved | each of the 8 lanes proved by PDR against a shared reference, with the solver control as simulated assumptions, in 1,958 s (outside CI) | `make formal-sched` |
 | solver checker assertions | each can fire | 28 of 28 deliberate checker faults fire their named assertion in the first failing cycle (row A15 together with `a_command_when_quiet`; the bank port rows A23 to A28 in a run of their own), in runs made before this revision's constraint check, not repeated since | `make mutants-checkers` |
-| mutants | killed or proved equivalent | 37 of 39 rows killed and 2 proved equivalent in this revision's CI run, see `doc/mutants.rst` | `make mutants-ci` |
+| mutants | killed or proved equivalent | 37 of 39 drawn rows killed and 2 proved equivalent, and the 1 reported fault killed, in this revision's CI run, see `doc/mutants.rst` | `make mutants-ci` |
 | soak, every seed-dependent top-level test on seeds 1 to 10 | passes | 712 of 712 runs pass on this revision's RTL, seeds 3 to 10 of all 89 tests (`adapt_abort_commit` in a run of its own), beside CI's seeds 1 and 2, see `doc/verification.rst` | `make test-soak SOAK_FIRST=3 SOAK_SEEDS=8` (run as seeds 3 to 5 and 6 to 10) |
 | timing at 360 MHz, slow corner, before placement | no negative slack | +631 ps for the whole block (weight bank, from `paddr`); every unit positive, see `doc/implementation.rst` | `make synth` |
 | block size before placement | none | 7.05 million cells, 292,008 flops, 33 macros | `make synth` |
@@ -175,13 +175,13 @@ and the gate-level harness in `dv/gate/gate.mk`, which CI does not run, changed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 6 s | 5 s |
-| `make test` (147 top-level runs) | 300 s | 1,908 s |
-| `make elab` | 16 s | 22 s |
+| `make lint` | 5 s | 5 s |
+| `make test` (149 top-level runs) | 299 s | 1,883 s |
+| `make elab` | 14 s | 18 s |
 | `make coverage` after `make test` | 3 s | 3 s |
-| `make formal` | 34 s | 49 s |
-| `make mutants-ci` (39 rows) | 320 s | 2,019 s |
-| total | 679 s | 4,006 s |
+| `make formal` | 26 s | 38 s |
+| `make mutants-ci` (39 drawn rows and 1 reported fault) | 452 s | 3,211 s |
+| total | 799 s | 5,158 s |
 
 ## Repository layout
 
