@@ -112,7 +112,7 @@ text check fails and the entry must be looked at again.
 Results
 -------
 
-We ran ``make coverage`` in this revision's run of ``.ci/run``, over all 147
+We ran ``make coverage`` in this revision's run of ``.ci/run``, over all 149
 top-level runs and the three unit testbenches. It passed, with all 32 cover
 points hit, and the table below is from that run.
 

@@ -1387,7 +1387,7 @@ test-top``, on a build of ``make tb-build``, not as a whole ``make test-top``.
      - result
      - make target
    * - CI test run
-     - passed, 147 top-level runs (every entry of ``TB_TESTS``) and the unit
+     - passed, 149 top-level runs (every entry of ``TB_TESTS``) and the unit
        testbenches, in this revision's run of ``.ci/run``
      - ``make test``
    * - latency
