@@ -208,6 +208,11 @@ Weaknesses
   engine idle in exactly that cycle would be expected to wait, where the
   specification starts its copy at once. No test in CI takes RUN in that
   cycle, so CI does not check the RTL there.
+* No test commits a beam while the constraint store is cleared after reset.
+  A fault that lets the commit copy start during that clear (the configuration
+  store's copy start without its clear term) passes every top-level and solver
+  unit test of CI. By *Beam configuration* such a copy starts in r + 256, with
+  r the first cycle out of reset, so COMMIT_BUSY reads 1 up to r + 512.
 * The first mutant draw was committed together with the results of its first
   run, not before any run.
 * Three solver branches are not hit in ``make coverage`` (the control's window
